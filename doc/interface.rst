@@ -1,0 +1,861 @@
+Motueka-RSP interface specification
+===================================
+
+Motueka-RSP takes the raw chirps of a 12-transmit, 16-receive TDM-MIMO front end
+on an AXI4-Stream port, builds a range cube and a Doppler cube in external memory,
+detects targets with CFAR and writes one record per detection into a descriptor
+ring. Every detection gets a deterministic maximum-likelihood (DML) azimuth for
+one or two targets over 256 steering vectors. You program the block through a
+32-bit APB4 port and it raises one level interrupt.
+
+This document describes what you see at the ports, in the registers and in
+memory. The arithmetic of each unit, which the reference model reproduces bit for
+bit, is given in :doc:`datapath`.
+
+The block has one clock, ``clk``, with a target of 600 MHz. Every input is
+sampled and every output changes on its rising edge.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 8 62
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - ``clk``
+     - in
+     - 1
+     - clock
+   * - ``rst_n``
+     - in
+     - 1
+     - block reset, synchronous, active low
+   * - ``axi_rst_n``
+     - in
+     - 1
+     - reset of the AXI port guard and the block, synchronous, active low
+   * - ``s_axis_tvalid``, ``s_axis_tready``
+     - in, out
+     - 1
+     - sample stream handshake
+   * - ``s_axis_tdata``
+     - in
+     - 64
+     - two samples, sample 0 in bits 31:0; each sample holds I in its low and Q in its high 16 bits, two's complement
+   * - ``s_axis_tuser``
+     - in
+     - 16
+     - bits 3:0 receiver, 7:4 transmit slot, 14:8 chirp loop, 15 frame start
+   * - ``s_axis_tlast``
+     - in
+     - 1
+     - last beat of a line
+   * - ``m_axi_aw*``
+     - out
+     - 
+     - ``awvalid``, ``awready`` (in), ``awid`` 4, ``awaddr`` 40, ``awlen`` 8, ``awsize`` 3, ``awburst`` 2
+   * - ``m_axi_w*``
+     - out
+     - 
+     - ``wvalid``, ``wready`` (in), ``wdata`` 256, ``wstrb`` 32, ``wlast``
+   * - ``m_axi_b*``
+     - in
+     - 
+     - ``bvalid``, ``bready`` (out), ``bid`` 4, ``bresp`` 2
+   * - ``m_axi_ar*``
+     - out
+     - 
+     - ``arvalid``, ``arready`` (in), ``arid`` 4, ``araddr`` 40, ``arlen`` 8, ``arsize`` 3, ``arburst`` 2
+   * - ``m_axi_r*``
+     - in
+     - 
+     - ``rvalid``, ``rready`` (out), ``rid`` 4, ``rdata`` 256, ``rresp`` 2, ``rlast``
+   * - ``psel``, ``penable``, ``pwrite``
+     - in
+     - 1
+     - APB4 control
+   * - ``paddr``
+     - in
+     - 16
+     - byte address; bits 1:0 are ignored
+   * - ``pwdata``, ``prdata``
+     - in, out
+     - 32
+     - write and read data
+   * - ``pstrb``
+     - in
+     - 4
+     - byte strobes of a write
+   * - ``pprot``
+     - in
+     - 3
+     - protection; ignored
+   * - ``pready``, ``pslverr``
+     - out
+     - 1
+     - transfer done, transfer refused
+   * - ``irq``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is not zero
+
+The AXI4 master only issues INCR bursts (``awburst``/``arburst`` = 1) of 32-byte
+beats (``awsize``/``arsize`` = 5), with every strobe set, and no burst crosses a
+4 KB boundary. Each of its five clients has its own ID:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Client
+     - Transfer
+   * - 0
+     - range FFT
+     - range-cube unit write, 4 beats
+   * - 1
+     - Doppler
+     - range-cube tile read, four bursts of 128 beats
+   * - 2
+     - Doppler
+     - Doppler-cube unit write, 4 beats
+   * - 3
+     - snapshot fetch
+     - snapshot read, 24 beats, split in two bursts at a 4 KB boundary
+   * - 4
+     - point-cloud writer
+     - ring entry write, 1 beat
+
+The master keeps at most 32 reads and 32 writes outstanding. It issues a write
+address only when all beats of that burst are held in the block, and W beats
+follow the order of the write addresses. ``rready`` and ``bready`` are high
+whenever the block is out of reset, because every read is issued only after its
+client has reserved room for the data. R beats of different IDs may be
+interleaved. A response of SLVERR or DECERR is an error, and OKAY or EXOKAY is a
+success.
+
+Resets
+------
+
+Both resets are synchronous and active low. Hold each low for at least one
+cycle.
+
+``rst_n`` alone
+   Clears all control state of the block except the AXI port guard. Table and
+   buffer contents are undefined afterwards. While ``rst_n`` is low,
+   ``s_axis_tready``, ``pready`` and ``irq`` are low. An APB transfer in progress
+   waits and completes after reset on the reset register state.
+
+   AXI transfers can be in flight when ``rst_n`` falls, because the interconnect
+   is shared with the CPU cluster. The port guard keeps the AR, AW and W outputs
+   in registers of its own. A request whose VALID is high when ``rst_n`` falls is
+   held unchanged until it is accepted. The guard counts the outstanding reads,
+   the outstanding writes and the W beats still owed. It completes owed W beats
+   with ``wstrb`` zero and ``wdata`` zero and the correct ``wlast``, and it
+   accepts and discards R and B responses. It holds back new requests from the
+   block until every count is zero, also after ``rst_n`` has risen.
+
+``axi_rst_n`` alone
+   Resets the port guard and everything that ``rst_n`` resets. While it is low,
+   every AXI VALID output (``awvalid``, ``wvalid``, ``arvalid``) and every AXI
+   READY output (``rready``, ``bready``) is low, and the guard's counts are
+   cleared. Assert it together with the reset of the interconnect, which drops
+   all transfers in flight, so that no response is awaited afterwards.
+
+Both together
+   The same as ``axi_rst_n`` alone.
+
+After either reset the block discards every stream beat (``s_axis_tready`` high),
+frame starts included, until the first configuration commit. The first frame
+start after that commit begins frame 0. An APB access and a stream beat are both
+accepted in the first cycle after reset ends.
+
+Sample stream and frame geometry
+--------------------------------
+
+A frame is sent as lines. Each line holds the ``N_s`` samples of one chirp of one
+receiver and arrives as ``N_s / 2`` beats, with TLAST on the last beat. Lines come
+in the order chirp loop ``l`` = 0 to ``N_l - 1``, then transmit slot ``t`` = 0 to
+``N_tx - 1``, then receiver 0 to 15. Every beat of a line carries that line's
+receiver, slot and loop in TUSER. The first beat of a frame, and no other beat,
+has the frame-start flag.
+
+.. list-table:: Geometry limits
+   :header-rows: 1
+
+   * - Symbol
+     - Register
+     - Range
+   * - ``N_tx``
+     - ``N_TX``
+     - 1 to 12
+   * - ``N_l``
+     - ``N_LOOP``
+     - 1 to 128
+   * - ``N_s``
+     - ``N_SAMP``
+     - even, 2 to 256
+   * - ``N_r``
+     - ``N_RANGE``
+     - even, 2 to 256
+
+The range FFT always has 256 points, and samples ``N_s`` to 255 are zero. Only
+range bins 0 to ``N_r - 1`` are kept. The Doppler FFT always has 128 points, and
+loops ``N_l`` to 127 are zero.
+
+A frame starts when ingest sees a beat with the frame-start flag and the frame
+is admitted (see `Sequencing`_). Until it is admitted, ``s_axis_tready`` stays
+low and ``CNT_STALL`` counts every such cycle. Outside a frame, beats without the
+frame-start flag are discarded and counted in ``CNT_DISCARD``.
+
+.. list-table:: Line violations
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - TUSER receiver, slot or loop differs from the expected line on any beat
+     - abort
+   * - TLAST before beat ``N_s / 2`` of a line (short line)
+     - abort, on the beat with TLAST
+   * - no TLAST on beat ``N_s / 2`` (long line)
+     - abort, on that beat
+   * - frame-start flag on any beat but the first of a frame
+     - the current frame is aborted, and the flagged beat starts a new frame
+   * - a frame's first beat without the frame-start flag
+     - the frame's beats are discarded and counted, and no frame number is used
+
+An abort ends the frame: the offending beat and every beat up to the next frame
+start are discarded and counted in ``CNT_DISCARD``. ``CNT_ABORTS`` counts the
+abort, ``ERR_STATUS.LINE`` and ``IRQ_STATUS.ABORT`` are set, and the frame keeps
+its number and slot. It passes through the later stages without work and gets a
+summary with the aborted flag and no records.
+
+Sample conditioning
+-------------------
+
+Each line is held whole before it enters the range FFT. Ingest subtracts the
+line's mean from every sample (DC removal), flags receivers that clip and, when
+enabled, zeroes interference. A sample clips when its I or Q is -32768 or 32767.
+Clipping sets the receiver's bit in ``CLIP_FLAGS``. The exact arithmetic is in
+:doc:`datapath`.
+
+Configuration
+-------------
+
+The registers that describe a frame form the pending set at 0x100 to 0x15C.
+Writing 1 to ``CTRL.COMMIT`` arms the pending set, and the next admitted frame
+takes it as the active set. At every frame admission the active set is copied
+into the context of the frame's slot, so a configuration that you commit once
+holds for every later frame. Every stage reads the context of the frame it is
+working on.
+
+From a commit until the admission that takes the armed set, ``STATUS.ARMED`` is
+1 and every write to the pending set gets PSLVERR and has no effect. Reads are
+always allowed. A commit is refused with PSLVERR, and nothing is armed, when the
+pending geometry breaks the limits above. A commit while ``STATUS.ARMED`` is 1
+is accepted and changes nothing.
+
+A commit or a pending-set write that completes in the same cycle as a frame
+admission is judged on the state before that admission. So a write in that
+cycle gets PSLVERR if the set was armed, and a commit in that cycle arms the set
+for the following admission.
+
+Tables
+------
+
+Tables are written through ``TBL_SEL``, ``TBL_INDEX`` and ``TBL_DATA``. Each write
+to ``TBL_DATA`` writes one word at ``TBL_INDEX`` of the selected table and then
+increments ``TBL_INDEX``. ``TBL_DATA`` reads as zero, and tables cannot be read
+back. A write with ``TBL_INDEX`` beyond the table's last word gets PSLVERR.
+
+.. list-table::
+   :header-rows: 1
+
+   * - ID
+     - Table
+     - Words
+     - Sets
+     - Word format
+   * - 0
+     - range window
+     - 256
+     - 2
+     - bits 15:0, unsigned, window value w / 65536
+   * - 1
+     - Doppler window
+     - 128
+     - 2
+     - bits 15:0, unsigned, window value w / 65536
+   * - 2
+     - TDM phase step
+     - 12
+     - 2
+     - bits 23:0, unsigned, phase step of slot ``t`` in turns times 2^24
+   * - 3
+     - channel map
+     - 72
+     - 2
+     - bits 7:0, channel 0 to 191; words 0 to 63 form the azimuth row, 64 to 71 the elevation subarray
+   * - 4
+     - calibration
+     - 192
+     - 2
+     - coefficient of channel ``v``: I in bits 15:0, Q in bits 31:16, each signed with 14 fraction bits
+   * - 5
+     - CORDIC direction
+     - see :doc:`datapath`
+     - 1
+     - see :doc:`datapath`
+   * - 6
+     - pair cross terms
+     - see :doc:`datapath`
+     - 1
+     - see :doc:`datapath`
+
+The small tables (IDs 0 to 4) have two sets, and ``TBL_SEL.SET`` picks the one
+you write. Each frame's configuration names its set in ``TABLE_SET``. A set is in
+use from the admission of a frame that names it until that frame's angle stage
+is done. A ``TBL_DATA`` write to a set in use gets PSLVERR and has no effect.
+To change tables, load the idle set and then commit a configuration that names
+it.
+
+The large tables (IDs 5 and 6) have one copy. Set ``CTRL.ANGLE_HOLD`` to stop new
+angle stages from starting, wait for ``STATUS.ANGLE_BUSY`` to read 0, and then
+write them. A ``TBL_DATA`` write to a large table while ``ANGLE_HOLD`` is 0 or an
+angle stage runs gets PSLVERR and has no effect. A write to ``CTRL`` that sets
+``ANGLE_HOLD`` in the same cycle as an angle stage starts does not stop that
+stage.
+
+Sequencing
+----------
+
+Frame ``n`` uses slot ``s = n mod 2`` for its range cube ``RC[s]``, its Doppler
+cube ``DC[s]`` and its context. A frame passes through four stages, each of which
+works on one frame at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Starts for frame n when
+     - Done when
+   * - acquisition
+     - a frame start is seen, a configuration has been committed since reset, and every stage of frame n - 2 is done
+     - the frame's last line has been written and its write responses have returned, or the frame is aborted
+   * - Doppler
+     - acquisition of n and Doppler of n - 1 are done, detection of n - 1 is done (NCI map free), angle of n - 2 is done (``DC[s]`` free)
+     - every Doppler-cube write of the frame has its response and the NCI map is written
+   * - detection
+     - Doppler of n and detection of n - 1 are done, angle of n - 1 is done (list free)
+     - the detection list is final
+   * - angle
+     - detection of n and angle of n - 1 are done, and ``ANGLE_HOLD`` is 0
+     - the summary's write response has returned
+
+At most two frames are in flight. A frame aborted in acquisition passes through
+the other stages without reading or writing memory. The engine tracks the owner
+of each cube buffer: ``RC[s]`` belongs to ingest from admission and to Doppler
+from Doppler start until Doppler is done, and ``DC[s]`` belongs to Doppler from
+Doppler start and to the angle stage from its start until it is done. A memory
+request for a buffer that its client does not own is refused. It is not issued
+on AXI, it completes with an error (read data zero), and ``ERR_STATUS.OWNER`` is
+set.
+
+Memory layouts
+--------------
+
+A cube sample is 4 bytes, I in the lower and Q in the upper 16 bits, two's
+complement, little endian. Cube bases are 4 KB aligned, and each cube takes
+25,165,824 bytes whatever the geometry, because the layouts use full-size
+strides. Bytes of a cube that the geometry does not reach are not written.
+
+Range cube ``RC[s]`` at ``RC_BASE[s]``
+   Range block ``b`` holds range bins ``2b`` and ``2b + 1``. The 128-byte unit of
+   block ``b``, slot ``t`` and loop ``l`` sits at byte offset
+   ``((b * 12 + t) * 128 + l) * 128``, and sample (receiver ``x``, bin ``r``) sits
+   at byte ``(x * 2 + r mod 2) * 4`` of its unit. The 128 loops of one
+   (``b``, ``t``) form a 16 KB tile. Units are written for ``b`` < ``N_r / 2``,
+   ``t`` < ``N_tx`` and ``l`` < ``N_l``.
+
+Doppler cube ``DC[s]`` at ``DC_BASE[s]``
+   Sample (range ``r``, Doppler bin ``d``, channel ``v``) sits at byte offset
+   ``((r * 128 + d) * 192 + v) * 4``, with ``v = 16 t + x`` for slot ``t`` and
+   receiver ``x``. A snapshot, the 192 channels of one cell, is 768 contiguous
+   bytes. Doppler bins are in FFT order: bin ``d`` stands for ``d`` when ``d`` <
+   64 and for ``d - 128`` otherwise. The cube is written in 128-byte units of 32
+   channels (group ``g`` holds slots ``2g`` and ``2g + 1``) for ``r`` < ``N_r``,
+   every ``d`` and ``g`` < ``ceil(N_tx / 2)``. When ``N_tx`` is odd the last
+   group's upper 16 channels are written as zero.
+
+Descriptor ring at ``RING_BASE``
+   ``2^RING_SIZE`` entries of 32 bytes. Entry ``k`` of the block's running entry
+   count sits at ``RING_BASE + (k mod 2^RING_SIZE) * 32``.
+
+Descriptor ring
+---------------
+
+For every frame the block writes one record per kept detection, in list order,
+and then one frame summary. ``RING_HEAD`` is the number of entries written since
+reset whose write response has returned, and it advances in order. You consume
+entries and write the number consumed to ``RING_TAIL``. Both are free-running
+32-bit counts. The block writes entry ``k`` only when
+``k - RING_TAIL < 2^RING_SIZE`` (modulo 2^32), and while the ring is full it stops
+and sets ``STATUS.RING_FULL`` and ``IRQ_STATUS.RING_FULL``. Keep ``RING_TAIL`` at
+or below ``RING_HEAD``. Reading ``RING_HEAD`` in the cycle it advances returns
+the old value. Writing ``RING_TAIL`` in the cycle an entry is issued is allowed,
+and the new tail counts from the next cycle.
+
+Every entry carries the frame number and a sequence number within the frame.
+Records of frame ``n`` have sequence 0 to ``R - 1`` and the summary has sequence
+``R``. Accept an entry only when both numbers are the ones you expect. A ring
+write that fails still advances ``RING_HEAD`` and leaves that entry's memory as
+it was, so a stale entry is then rejected by its sequence or frame number.
+
+All fields are unsigned unless marked signed. Reserved bits are written as zero.
+
+.. list-table:: Record (kind 1)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - frame
+     - frame number
+   * - 28:16
+     - seq
+     - sequence number within the frame
+   * - 31:30
+     - kind
+     - 1
+   * - 39:32
+     - range
+     - range bin
+   * - 46:40
+     - doppler
+     - Doppler bin in FFT order
+   * - 49:48
+     - count
+     - number of targets, 1 or 2
+   * - 63:56
+     - flags
+     - bit 0 edge, 1 snapshot read error, 2 two-target hypothesis requested, 3 request not made because of the cap, 4 FFT saturation in the frame, 5 tile read error in the frame
+   * - 71:64
+     - az_index
+     - steering index of the target, or of the first target of a pair
+   * - 79:72
+     - az_frac
+     - signed, refinement of az_index in 1/256 of a step; zero for a pair or at an edge
+   * - 87:80
+     - az_index2
+     - steering index of the second target of a pair, else zero
+   * - 98:96
+     - el_beam
+     - elevation beam of the 8-point FFT
+   * - 111:104
+     - el_frac
+     - signed, elevation refinement in 1/256 of a beam
+   * - 120:112
+     - beam_snr
+     - beamformer SNR, log2 units with 4 fraction bits
+   * - 136:128
+     - cfar_snr
+     - CFAR SNR, log2 units with 4 fraction bits
+   * - 159:144
+     - noise
+     - CFAR noise estimate in the NCI map format
+
+For a record whose snapshot read failed, the count is 1, the read error flag is
+set, and az_index, az_frac, az_index2, el_beam, el_frac and beam_snr are zero.
+The edge flag is set when a single target's argmax is steering index 0 or 255.
+Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
+
+.. list-table:: Frame summary (kind 2)
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - frame
+     - frame number
+   * - 28:16
+     - seq
+     - number of records of the frame
+   * - 31:30
+     - kind
+     - 2
+   * - 44:32
+     - records
+     - number of records of the frame
+   * - 63:48
+     - total
+     - detections found by CFAR
+   * - 79:64
+     - drops
+     - detections dropped by the list cap
+   * - 95:80
+     - failed_writes
+     - record writes of the frame that returned an error
+   * - 108:96
+     - requests
+     - two-target requests made
+   * - 119:112
+     - flags
+     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error
+   * - 143:128
+     - range_sat
+     - range FFT saturation events of the frame, saturating count
+   * - 159:144
+     - doppler_sat
+     - Doppler saturation events of the frame, saturating count
+   * - 175:160
+     - read_errors
+     - records with a snapshot read error
+
+Interrupts
+----------
+
+``irq`` is high while any bit of ``IRQ_STATUS`` is set whose ``IRQ_ENABLE`` bit is
+set. Status bits are set by their events and cleared by writing 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bit
+     - Name
+     - Set when
+   * - 0
+     - RECORDS
+     - the coalescing rule below fires
+   * - 1
+     - FRAME_DONE
+     - the write response of a frame summary returns
+   * - 2
+     - ABORT
+     - a frame is aborted in acquisition
+   * - 3
+     - ERROR
+     - any ``ERR_STATUS`` bit goes from 0 to 1
+   * - 4
+     - RING_FULL
+     - the writer finds the ring full
+
+Coalescing counts records whose write response has returned and that no
+RECORDS event has yet covered. RECORDS is set when that count reaches
+``COAL_COUNT`` (a value of 0 acts as 1), or when ``COAL_TIMEOUT`` cycles have
+passed since the oldest such record returned (a value of 0 disables the
+timeout). Either event, and a summary's response, clears the count.
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Outcome
+   * - line violation
+     - frame aborted as above
+   * - read error on a snapshot
+     - the record is flagged and its angles are zero, ``ERR_STATUS.SNAP_READ``, ``CNT_SNAP_ERRORS``, the frame completes
+   * - read error on a tile
+     - that tile's samples are used as zero, the frame's summary is flagged, ``ERR_STATUS.TILE_READ``
+   * - write error on a cube
+     - ``ERR_STATUS.CUBE_WRITE``, the summary is flagged
+   * - write error on a ring entry
+     - ``RING_HEAD`` still advances, the summary counts it, ``ERR_STATUS.RING_WRITE``, ``CNT_RING_ERRORS``
+   * - FFT saturation
+     - the value saturates, frame counters and summary flags, ``ERR_STATUS.RANGE_SAT`` or ``DOPPLER_SAT``
+   * - more than 4,096 detections
+     - the lowest-SNR detections are dropped, ``ERR_STATUS.LIST_OVERFLOW``, counted in the summary
+   * - memory request from a client that does not own the buffer
+     - refused, ``ERR_STATUS.OWNER``
+   * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry
+     - PSLVERR, no effect
+
+Registers
+---------
+
+Registers are 32 bits wide. Bits not listed read as zero and ignore writes.
+Writes honour ``PSTRB``. Every access completes in the cycle after its setup
+phase (``pready`` is high in the access phase) unless the block is in reset.
+Counters wrap at 2^32 and are cleared only by reset. A read in the cycle a
+counter updates returns the value before the update.
+
+.. list-table:: Control and status
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x000
+     - ``ID``
+     - RO
+     - 0x4D520100
+     - block identifier and version
+   * - 0x004
+     - ``CTRL``
+     - RW
+     - 0
+     - bit 0 COMMIT (write 1 to commit, reads 0), bit 1 ANGLE_HOLD
+   * - 0x008
+     - ``STATUS``
+     - RO
+     - 0
+     - bit 0 CONFIGURED, 1 ARMED, 2 ACQ_BUSY, 3 DOPPLER_BUSY, 4 DETECT_BUSY, 5 ANGLE_BUSY, 6 RING_FULL, 7 SET0_IN_USE, 8 SET1_IN_USE, 17:16 owner of RC[0], 19:18 RC[1], 21:20 DC[0], 23:22 DC[1] (0 free, 1 ingest, 2 Doppler, 3 angle)
+   * - 0x00C
+     - ``IRQ_STATUS``
+     - W1C
+     - 0
+     - bits 4:0 as in `Interrupts`_
+   * - 0x010
+     - ``IRQ_ENABLE``
+     - RW
+     - 0
+     - bits 4:0
+   * - 0x014
+     - ``ERR_STATUS``
+     - W1C
+     - 0
+     - bit 0 LINE, 1 TILE_READ, 2 CUBE_WRITE, 3 RING_WRITE, 4 SNAP_READ, 5 OWNER, 6 RANGE_SAT, 7 DOPPLER_SAT, 8 LIST_OVERFLOW
+   * - 0x018
+     - ``FRAME_NEXT``
+     - RO
+     - 0
+     - bits 15:0, number of the next frame to be admitted
+   * - 0x01C
+     - ``COAL_COUNT``
+     - RW
+     - 0
+     - bits 15:0
+   * - 0x020
+     - ``COAL_TIMEOUT``
+     - RW
+     - 0
+     - bits 23:0, cycles
+   * - 0x024
+     - ``RING_BASE_LO``
+     - RW
+     - 0
+     - bits 31:5 of the ring base (bits 4:0 read 0)
+   * - 0x028
+     - ``RING_BASE_HI``
+     - RW
+     - 0
+     - bits 7:0, ring base bits 39:32
+   * - 0x02C
+     - ``RING_SIZE``
+     - RW
+     - 4
+     - bits 4:0, log2 of the entry count, 4 to 16
+   * - 0x030
+     - ``RING_HEAD``
+     - RO
+     - 0
+     - entries written and answered since reset
+   * - 0x034
+     - ``RING_TAIL``
+     - RW
+     - 0
+     - entries consumed by software
+   * - 0x038
+     - ``TBL_SEL``
+     - RW
+     - 0
+     - bits 2:0 table ID, bit 8 SET
+   * - 0x03C
+     - ``TBL_INDEX``
+     - RW
+     - 0
+     - bits 15:0, word index, incremented by each ``TBL_DATA`` write
+   * - 0x040
+     - ``TBL_DATA``
+     - WO
+     - 
+     - table word
+
+``RING_BASE_LO``, ``RING_BASE_HI`` and ``RING_SIZE`` accept writes only while
+``STATUS.CONFIGURED`` is 0, that is before the first commit after reset, and
+otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
+``RING_BASE`` must be aligned to the ring's size in bytes.
+
+.. list-table:: Counters
+   :header-rows: 1
+   :widths: 10 24 8 58
+
+   * - Offset
+     - Name
+     - Access
+     - Counts
+   * - 0x080
+     - ``CNT_FRAMES``
+     - RO
+     - admitted frames
+   * - 0x084
+     - ``CNT_ABORTS``
+     - RO
+     - aborted frames
+   * - 0x088
+     - ``CNT_STALL``
+     - RO
+     - cycles with a frame start waiting for admission
+   * - 0x08C
+     - ``CNT_DISCARD``
+     - RO
+     - stream beats discarded
+   * - 0x090
+     - ``CNT_INTERFERENCE``
+     - RO
+     - samples zeroed by interference mitigation
+   * - 0x094
+     - ``CNT_LINES``
+     - RO
+     - complete lines passed to the range FFT
+   * - 0x098
+     - ``CNT_RANGE_SAT``
+     - RO
+     - range FFT saturation events
+   * - 0x09C
+     - ``CNT_DOPPLER_SAT``
+     - RO
+     - Doppler saturation events
+   * - 0x0A0
+     - ``CNT_RING_ERRORS``
+     - RO
+     - ring writes answered with an error
+   * - 0x0A4
+     - ``CNT_SNAP_ERRORS``
+     - RO
+     - snapshot reads answered with an error
+   * - 0x0A8
+     - ``CNT_FRAMES_DONE``
+     - RO
+     - frames whose summary was written
+   * - 0x0AC
+     - ``CLIP_FLAGS``
+     - W1C
+     - bit ``x`` set when receiver ``x`` clipped
+
+.. list-table:: Pending configuration (writes refused while ``STATUS.ARMED`` is 1)
+   :header-rows: 1
+   :widths: 10 20 12 58
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x100
+     - ``N_TX``
+     - 12
+     - bits 3:0
+   * - 0x104
+     - ``N_LOOP``
+     - 128
+     - bits 7:0
+   * - 0x108
+     - ``N_SAMP``
+     - 256
+     - bits 8:0
+   * - 0x10C
+     - ``N_RANGE``
+     - 256
+     - bits 8:0
+   * - 0x110
+     - ``RECIP_NS``
+     - 256
+     - bits 15:0, round(65536 / ``N_s``)
+   * - 0x114
+     - ``RANGE_SHIFT``
+     - 0xFF
+     - bits 7:0, bit ``i`` halves the output of butterfly stage ``i``
+   * - 0x118
+     - ``DOPPLER_SHIFT``
+     - 0x7F
+     - bits 6:0, bit ``i`` halves the output of butterfly stage ``i``
+   * - 0x11C
+     - ``TABLE_SET``
+     - 0
+     - bit 0
+   * - 0x120
+     - ``CFAR_CTRL``
+     - 0x0084_0110
+     - bit 0 OS mode, 5:4 guard cells along range, 9:8 guard cells along Doppler, 15:12 training cells along range (1 to 8), 19:16 training cells along Doppler (1 to 8), 28:24 OS rank k
+   * - 0x124
+     - ``CFAR_SCALE``
+     - 0x0A00
+     - bits 15:0, threshold scale, unsigned with 8 fraction bits
+   * - 0x128
+     - ``DML_TAU1``
+     - see :doc:`datapath`
+     - bits 15:0, energy term of the residual test
+   * - 0x12C
+     - ``DML_TAU_NOISE``
+     - see :doc:`datapath`
+     - bits 15:0, noise term of the residual test
+   * - 0x130
+     - ``DML_TAU2``
+     - see :doc:`datapath`
+     - bits 15:0, one-versus-two decision threshold
+   * - 0x134
+     - ``DML_REQ_CAP``
+     - 2048
+     - bits 12:0, two-target requests allowed per frame
+   * - 0x138
+     - ``INTF_CTRL``
+     - 0
+     - bit 0 enable, 11:8 taper length in samples
+   * - 0x13C
+     - ``INTF_THRESHOLD``
+     - 0xFFFF_FFFF
+     - bits 31:0, a sample with I^2 + Q^2 above this is interference
+   * - 0x140, 0x144
+     - ``RC_BASE0_LO``, ``_HI``
+     - 0
+     - LO bits 31:12 are base bits 31:12, HI bits 7:0 are base bits 39:32
+   * - 0x148, 0x14C
+     - ``RC_BASE1_LO``, ``_HI``
+     - 0
+     - as above
+   * - 0x150, 0x154
+     - ``DC_BASE0_LO``, ``_HI``
+     - 0
+     - as above
+   * - 0x158, 0x15C
+     - ``DC_BASE1_LO``, ``_HI``
+     - 0
+     - as above
+
+An access to any other address gets PSLVERR. A write to a read-only register
+gets PSLVERR and has no effect.
+
+Meeting points
+--------------
+
+.. list-table:: Requests that meet on one resource
+   :header-rows: 1
+
+   * - Requests
+     - Outcome
+   * - pending-set write or commit in the cycle of a frame admission
+     - judged on the state before the admission (see `Configuration`_)
+   * - ``TBL_DATA`` write to a small-table set in use
+     - PSLVERR, no effect
+   * - ``TBL_DATA`` write to a set in the cycle a frame naming it is admitted
+     - judged on the in-use state before the admission, so the write lands; do not rely on it
+   * - large-table write without ``ANGLE_HOLD`` or with an angle stage running
+     - PSLVERR, no effect
+   * - frame start while its slot is still owned
+     - ``s_axis_tready`` low and ``CNT_STALL`` counts until the slot is released
+   * - ``RING_TAIL`` write while the writer checks for room
+     - the writer uses the tail of the previous cycle
+   * - counter read as it updates, W1C write as an event sets the bit
+     - the read returns the old value; the event wins over the clear
+   * - memory requests of several clients
+     - round robin among clients with a request ready; the order between clients is free, and each client's transfers complete in its own order

@@ -1,0 +1,25 @@
+// FIFO checker
+
+module mrs_fifo_chk #(
+  parameter int unsigned DEPTH = 4,
+  parameter int unsigned CNT_W = 3
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic             in_valid,
+  input logic             in_ready,
+  input logic             out_valid,
+  input logic             out_ready,
+  input logic [CNT_W-1:0] count
+);
+
+  // Fill level stays in range and moves by the handshakes
+  a_count_range : assert property (@(posedge clk) disable iff (!rst_n)
+    count <= CNT_W'(DEPTH));
+  a_count_step : assert property (@(posedge clk) disable iff (!rst_n)
+    count == $past(count) + CNT_W'($past(in_valid && in_ready))
+                          - CNT_W'($past(out_valid && out_ready)));
+  a_no_pop_empty : assert property (@(posedge clk) disable iff (!rst_n)
+    count == '0 |-> !out_valid);
+
+endmodule

@@ -1,0 +1,29 @@
+rtl/pkg/mrs_pkg.sv
+rtl/if/mrs_hs_if.sv
+rtl/if/mrs_stage_if.sv
+rtl/if/mrs_acq_if.sv
+rtl/if/mrs_cfg_if.sv
+rtl/if/mrs_tbl_if.sv
+rtl/if/mrs_evt_if.sv
+rtl/if/mrs_nci_if.sv
+rtl/if/mrs_wr_if.sv
+rtl/if/mrs_rd_if.sv
+rtl/if/mrs_apb_if.sv
+rtl/if/mrs_axi_if.sv
+rtl/if/mrs_prod_if.sv
+rtl/common/mrs_ram_1p.sv
+rtl/common/mrs_ram_1r1w.sv
+rtl/common/mrs_fifo.sv
+rtl/common/mrs_cmul.sv
+rtl/common/mrs_div.sv
+-f rtl/ctrl/ctrl.f
+-f rtl/ingest/ingest.f
+-f rtl/range_fft/range_fft.f
+-f rtl/mem/mem.f
+-f rtl/doppler/doppler.f
+-f rtl/cfar/cfar.f
+-f rtl/snap/snap.f
+-f rtl/bf/bf.f
+-f rtl/dml/dml.f
+-f rtl/pcw/pcw.f
+rtl/top/mrs_top.sv

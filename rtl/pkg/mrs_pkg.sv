@@ -1,0 +1,347 @@
+// Motueka-RSP shared definitions
+
+package mrs_pkg;
+
+  // Array and frame geometry
+  localparam int unsigned N_RX = 16;
+  localparam int unsigned N_TX_MAX = 12;
+  localparam int unsigned N_CH = N_RX * N_TX_MAX;
+  localparam int unsigned N_LOOP_MAX = 128;
+  localparam int unsigned N_SAMP_MAX = 256;
+  localparam int unsigned N_RANGE_MAX = 256;
+  localparam int unsigned N_DOPPLER = 128;
+  localparam int unsigned N_BLOCK_MAX = N_RANGE_MAX / 2;
+  localparam int unsigned N_AZ = 64;
+  localparam int unsigned N_EL = 8;
+  localparam int unsigned N_STEER = 256;
+  localparam int unsigned DET_MAX = 4096;
+
+  localparam int unsigned RX_W = 4;
+  localparam int unsigned TX_W = 4;
+  localparam int unsigned LOOP_W = 7;
+  localparam int unsigned SAMP_IDX_W = 8;
+  localparam int unsigned RANGE_W = 8;
+  localparam int unsigned BLOCK_W = 7;
+  localparam int unsigned DOPPLER_W = 7;
+  localparam int unsigned CH_W = 8;
+  localparam int unsigned STEER_W = 8;
+  localparam int unsigned FRAME_W = 16;
+  localparam int unsigned SEQ_W = 13;
+  localparam int unsigned DET_IDX_W = 12;
+  localparam int unsigned DET_CNT_W = 16;
+
+  // Samples
+  localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned CAL_W = 20;
+  localparam int unsigned CAL_FRAC = 2;
+
+  typedef struct packed {
+    logic signed [SAMPLE_W-1:0] q;
+    logic signed [SAMPLE_W-1:0] i;
+  } mrs_cplx16_t;
+
+  typedef struct packed {
+    logic signed [CAL_W-1:0] q;
+    logic signed [CAL_W-1:0] i;
+  } mrs_cplx_cal_t;
+
+  // AXI4 master
+  localparam int unsigned AXI_ADDR_W = 40;
+  localparam int unsigned AXI_DATA_W = 256;
+  localparam int unsigned AXI_STRB_W = AXI_DATA_W / 8;
+  localparam int unsigned AXI_ID_W = 4;
+  localparam int unsigned AXI_LEN_W = 8;
+  localparam int unsigned AXI_BEAT_BYTES = AXI_DATA_W / 8;
+  localparam int unsigned MAX_RD_OUTSTANDING = 32;
+  localparam int unsigned MAX_WR_OUTSTANDING = 32;
+
+  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [1:0] AXI_RESP_EXOKAY = 2'b01;
+  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // AXI IDs of the memory clients
+  localparam logic [AXI_ID_W-1:0] ID_RC_WRITE = 4'd0;
+  localparam logic [AXI_ID_W-1:0] ID_TILE_READ = 4'd1;
+  localparam logic [AXI_ID_W-1:0] ID_DC_WRITE = 4'd2;
+  localparam logic [AXI_ID_W-1:0] ID_SNAP_READ = 4'd3;
+  localparam logic [AXI_ID_W-1:0] ID_RING_WRITE = 4'd4;
+
+  // AXI4-Stream input
+  localparam int unsigned AXIS_DATA_W = 64;
+  localparam int unsigned AXIS_USER_W = 16;
+
+  typedef struct packed {
+    logic                  frame_start;
+    logic [LOOP_W-1:0]     loop;
+    logic [TX_W-1:0]       tx;
+    logic [RX_W-1:0]       rx;
+  } mrs_tuser_t;
+
+  // APB
+  localparam int unsigned APB_ADDR_W = 16;
+  localparam int unsigned APB_DATA_W = 32;
+
+  // Memory layout
+  localparam int unsigned RC_UNIT_BYTES = 128;
+  localparam int unsigned RC_TILE_BYTES = RC_UNIT_BYTES * N_LOOP_MAX;
+  localparam int unsigned DC_UNIT_BYTES = 128;
+  localparam int unsigned SNAP_BYTES = N_CH * 4;
+  localparam int unsigned RING_ENTRY_BYTES = 32;
+  localparam int unsigned CUBE_BYTES = 25_165_824;
+  localparam int unsigned BASE_LSB = 12;
+  localparam int unsigned DC_GROUP_CH = 32;
+  localparam int unsigned DC_GROUPS = N_CH / DC_GROUP_CH;
+  localparam int unsigned RING_SIZE_LOG_MIN = 4;
+  localparam int unsigned RING_SIZE_LOG_MAX = 16;
+
+  // Buffers and their owners
+  typedef enum logic [1:0] {
+    OWNER_FREE = 2'd0,
+    OWNER_INGEST = 2'd1,
+    OWNER_DOPPLER = 2'd2,
+    OWNER_ANGLE = 2'd3
+  } mrs_owner_e;
+
+  // Table identifiers at the table access port
+  localparam int unsigned TBL_ID_W = 3;
+  localparam logic [TBL_ID_W-1:0] TBL_RANGE_WINDOW = 3'd0;
+  localparam logic [TBL_ID_W-1:0] TBL_DOPPLER_WINDOW = 3'd1;
+  localparam logic [TBL_ID_W-1:0] TBL_PHASE_STEP = 3'd2;
+  localparam logic [TBL_ID_W-1:0] TBL_CHANNEL_MAP = 3'd3;
+  localparam logic [TBL_ID_W-1:0] TBL_CALIBRATION = 3'd4;
+  localparam logic [TBL_ID_W-1:0] TBL_DIRECTION = 3'd5;
+  localparam logic [TBL_ID_W-1:0] TBL_PAIR = 3'd6;
+  localparam int unsigned TBL_INDEX_W = 16;
+
+  // Frame configuration, one copy each for pending, active and the two slot contexts
+  typedef struct packed {
+    logic [3:0]               n_tx;
+    logic [7:0]               n_loop;
+    logic [8:0]               n_samp;
+    logic [8:0]               n_range;
+    logic [15:0]              recip_ns;
+    logic [7:0]               range_shift;
+    logic [6:0]               doppler_shift;
+    logic                     table_set;
+    logic                     cfar_os;
+    logic [1:0]               cfar_guard_range;
+    logic [1:0]               cfar_guard_doppler;
+    logic [3:0]               cfar_train_range;
+    logic [3:0]               cfar_train_doppler;
+    logic [4:0]               cfar_os_k;
+    logic [15:0]              cfar_scale;
+    logic [15:0]              dml_tau1;
+    logic [15:0]              dml_tau_noise;
+    logic [15:0]              dml_tau2;
+    logic [12:0]              dml_req_cap;
+    logic                     intf_enable;
+    logic [31:0]              intf_threshold;
+    logic [3:0]               intf_taper;
+    logic [AXI_ADDR_W-1:BASE_LSB] rc_base0;
+    logic [AXI_ADDR_W-1:BASE_LSB] rc_base1;
+    logic [AXI_ADDR_W-1:BASE_LSB] dc_base0;
+    logic [AXI_ADDR_W-1:BASE_LSB] dc_base1;
+  } mrs_cfg_t;
+
+  // Per-frame status, cleared at the frame's start and read by the writer for the summary
+  typedef struct packed {
+    logic        aborted;
+    logic        tile_read_error;
+    logic        cube_write_error;
+    logic        range_overflow;
+    logic        doppler_overflow;
+    logic [15:0] range_overflow_count;
+    logic [15:0] doppler_overflow_count;
+  } mrs_fstat_t;
+
+  // Samples from ingest to the range FFT, one per cycle
+  typedef struct packed {
+    mrs_cplx16_t          sample;
+    logic [SAMP_IDX_W-1:0] index;
+    logic [RX_W-1:0]      rx;
+    logic [TX_W-1:0]      tx;
+    logic [LOOP_W-1:0]    loop;
+    logic                 slot;
+    logic                 line_last;
+    logic                 frame_end;
+    logic                 aborted;
+  } mrs_smp_t;
+
+  // Logical memory transfer; each client uses the fields of its own kind
+  typedef struct packed {
+    logic                 slot;
+    logic [BLOCK_W-1:0]   block;
+    logic [TX_W-1:0]      tx;
+    logic [LOOP_W-1:0]    loop;
+    logic [RANGE_W-1:0]   range;
+    logic [DOPPLER_W-1:0] doppler;
+    logic [2:0]           group;
+    logic [15:0]          entry;
+    logic [3:0]           tag;
+  } mrs_mreq_t;
+
+  localparam int unsigned RC_UNIT_BEATS = RC_UNIT_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned TILE_BEATS = RC_TILE_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned DC_UNIT_BEATS = DC_UNIT_BYTES / AXI_BEAT_BYTES;
+  localparam int unsigned SNAP_BEATS = SNAP_BYTES / AXI_BEAT_BYTES;
+
+  // NCI map entry: 16-bit floating value, exponent above mantissa
+  localparam int unsigned NCI_W = 16;
+  localparam int unsigned NCI_EXP_W = 5;
+  localparam int unsigned NCI_MANT_W = 11;
+  localparam int unsigned NCI_ADDR_W = RANGE_W + DOPPLER_W;
+
+  // SNR in log2 units with four fraction bits
+  localparam int unsigned SNR_W = 9;
+  localparam int unsigned SNR_FRAC = 4;
+
+  // Detection list entry
+  typedef struct packed {
+    logic [RANGE_W-1:0]   range;
+    logic [DOPPLER_W-1:0] doppler;
+    logic [SNR_W-1:0]     snr;
+    logic [NCI_W-1:0]     noise;
+  } mrs_det_t;
+
+  // Detection stream: entries in list order, then one end marker
+  typedef struct packed {
+    logic                 is_end;
+    mrs_det_t             det;
+    logic [DET_CNT_W-1:0] total;
+    logic [DET_CNT_W-1:0] drops;
+  } mrs_det_msg_t;
+
+  // Per-detection data from snapshot fetch to the writer
+  typedef struct packed {
+    logic                 is_end;
+    mrs_det_t             det;
+    logic                 read_error;
+    logic [DET_CNT_W-1:0] total;
+    logic [DET_CNT_W-1:0] drops;
+  } mrs_meta_t;
+
+  // Calibrated snapshot element; index 0 to 63 is the azimuth row, 64 to 71 the elevation subarray
+  typedef struct packed {
+    mrs_cplx_cal_t        value;
+    logic [6:0]           index;
+    logic                 last;
+    logic                 read_error;
+    logic [NCI_W-1:0]     noise;
+  } mrs_elem_t;
+
+  localparam int unsigned FRAC_W = 8;
+
+  // Coarse beamformer result
+  typedef struct packed {
+    logic [5:0]              az_beam;
+    logic [2:0]              el_beam;
+    logic signed [FRAC_W-1:0] el_frac;
+    logic [SNR_W-1:0]        beam_snr;
+  } mrs_bf_res_t;
+
+  // Single-target DML result
+  typedef struct packed {
+    logic [STEER_W-1:0]       index;
+    logic signed [FRAC_W-1:0] frac;
+    logic                     edge_hit;
+    logic                     requested;
+    logic                     capped;
+  } mrs_dml1_res_t;
+
+  // Two-target DML result, in request order
+  typedef struct packed {
+    logic                 two;
+    logic [STEER_W-1:0]   index_a;
+    logic [STEER_W-1:0]   index_b;
+  } mrs_dml2_res_t;
+
+  // Descriptor ring entry kinds
+  localparam logic [1:0] KIND_RECORD = 2'b01;
+  localparam logic [1:0] KIND_SUMMARY = 2'b10;
+
+  // Record flags
+  localparam int unsigned RF_EDGE = 0;
+  localparam int unsigned RF_READ_ERROR = 1;
+  localparam int unsigned RF_REQUESTED = 2;
+  localparam int unsigned RF_CAPPED = 3;
+  localparam int unsigned RF_OVERFLOW = 4;
+  localparam int unsigned RF_TILE_ERROR = 5;
+
+  typedef struct packed {
+    logic [95:0]              reserved;
+    logic [NCI_W-1:0]         noise;
+    logic [6:0]               reserved_cfar;
+    logic [SNR_W-1:0]         cfar_snr;
+    logic [6:0]               reserved_beam;
+    logic [SNR_W-1:0]         beam_snr;
+    logic signed [FRAC_W-1:0] el_frac;
+    logic [4:0]               reserved_el;
+    logic [2:0]               el_beam;
+    logic [7:0]               reserved_az2;
+    logic [STEER_W-1:0]       az_index2;
+    logic signed [FRAC_W-1:0] az_frac;
+    logic [STEER_W-1:0]       az_index;
+    logic [7:0]               flags;
+    logic [5:0]               reserved_count;
+    logic [1:0]               count;
+    logic                     reserved_doppler;
+    logic [DOPPLER_W-1:0]     doppler;
+    logic [RANGE_W-1:0]       range;
+    logic [1:0]               kind;
+    logic                     reserved_seq;
+    logic [SEQ_W-1:0]         seq;
+    logic [FRAME_W-1:0]       frame;
+  } mrs_record_t;
+
+  // Summary flags
+  localparam int unsigned SF_ABORTED = 0;
+  localparam int unsigned SF_TILE_ERROR = 1;
+  localparam int unsigned SF_CUBE_WRITE_ERROR = 2;
+  localparam int unsigned SF_RANGE_OVERFLOW = 3;
+  localparam int unsigned SF_DOPPLER_OVERFLOW = 4;
+  localparam int unsigned SF_LIST_OVERFLOW = 5;
+  localparam int unsigned SF_CAPPED = 6;
+  localparam int unsigned SF_READ_ERROR = 7;
+
+  typedef struct packed {
+    logic [79:0]          reserved;
+    logic [15:0]          read_errors;
+    logic [15:0]          doppler_overflow_count;
+    logic [15:0]          range_overflow_count;
+    logic [7:0]           reserved_flags;
+    logic [7:0]           flags;
+    logic [2:0]           reserved_req;
+    logic [SEQ_W-1:0]     requests;
+    logic [15:0]          failed_writes;
+    logic [15:0]          drops;
+    logic [15:0]          total;
+    logic [2:0]           reserved_records;
+    logic [SEQ_W-1:0]     records;
+    logic [1:0]           kind;
+    logic                 reserved_seq;
+    logic [SEQ_W-1:0]     seq;
+    logic [FRAME_W-1:0]   frame;
+  } mrs_summary_t;
+
+  // Interrupt status bits
+  localparam int unsigned IRQ_RECORDS = 0;
+  localparam int unsigned IRQ_FRAME_DONE = 1;
+  localparam int unsigned IRQ_ABORT = 2;
+  localparam int unsigned IRQ_ERROR = 3;
+  localparam int unsigned IRQ_RING_FULL = 4;
+  localparam int unsigned IRQ_W = 5;
+
+  // Error status bits
+  localparam int unsigned ERR_LINE = 0;
+  localparam int unsigned ERR_TILE_READ = 1;
+  localparam int unsigned ERR_CUBE_WRITE = 2;
+  localparam int unsigned ERR_RING_WRITE = 3;
+  localparam int unsigned ERR_SNAP_READ = 4;
+  localparam int unsigned ERR_OWNER = 5;
+  localparam int unsigned ERR_RANGE_OVERFLOW = 6;
+  localparam int unsigned ERR_DOPPLER_OVERFLOW = 7;
+  localparam int unsigned ERR_LIST_OVERFLOW = 8;
+  localparam int unsigned ERR_W = 9;
+
+endpackage
