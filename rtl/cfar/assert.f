@@ -1,0 +1,2 @@
+rtl/cfar/mrs_cfar_chk.sv
+rtl/cfar/mrs_cfar_bind.sv

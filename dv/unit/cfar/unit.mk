@@ -1,0 +1,33 @@
+# CFAR unit test
+
+CFAR_BUILD := $(BUILD)/cfar
+CFAR_SIM   := $(CFAR_BUILD)/obj/Vtb_cfar
+CFAR_SRCS  := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
+              $(sort $(wildcard rtl/common/*.sv)) \
+              $(shell cat rtl/cfar/cfar.f) \
+              rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
+              rtl/assert/mrs_common_bind.sv $(shell cat rtl/cfar/assert.f) \
+              dv/unit/cfar/tb_cfar.sv
+
+UNIT_TESTS += test-cfar
+
+.PHONY: test-cfar test-cfar-full
+
+$(CFAR_SIM): $(CFAR_SRCS) dv/unit/cfar/unit.mk
+	@echo "== cfar: build"
+	@mkdir -p $(CFAR_BUILD)
+	$(VERILATOR) $(VL_SIM) --top-module tb_cfar -Mdir $(CFAR_BUILD)/obj $(CFAR_SRCS)
+
+$(CFAR_BUILD)/%.frames: dv/tests/cases/cfar_%.json dv/unit/cfar/cfar_cases.py dv/unit/cfar/cfar_model.py
+	@echo "== cfar: frames and expected lists for $*"
+	@mkdir -p $(CFAR_BUILD)
+	PYTHONDONTWRITEBYTECODE=1 $(PYTHON) dv/unit/cfar/cfar_cases.py $< $@
+
+test-cfar: $(CFAR_SIM) $(CFAR_BUILD)/ci.frames
+	@echo "== cfar: run"
+	$(CFAR_SIM) +frames=$(CFAR_BUILD)/ci.frames $(VL_RUN)
+
+# Full-size maps and overflow, outside the CI set
+test-cfar-full: $(CFAR_SIM) $(CFAR_BUILD)/full.frames
+	@echo "== cfar: full-size run"
+	$(CFAR_SIM) +frames=$(CFAR_BUILD)/full.frames $(VL_RUN)
