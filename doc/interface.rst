@@ -785,7 +785,7 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - bit 0
    * - 0x120
      - ``CFAR_CTRL``
-     - 0x0084_0110
+     - 0x1208_4110
      - bit 0 OS mode, 5:4 guard cells along range, 9:8 guard cells along Doppler, 15:12 training cells along range (1 to 8), 19:16 training cells along Doppler (1 to 8), 28:24 OS rank k
    * - 0x124
      - ``CFAR_SCALE``

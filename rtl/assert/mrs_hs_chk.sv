@@ -1,6 +1,8 @@
 // Valid-ready handshake checker
 
-module mrs_hs_chk #(
+// Declared as an interface because it is bound into mrs_hs_if, and an
+// interface cannot hold a module instance.
+interface mrs_hs_chk #(
   parameter int unsigned W = 1
 ) (
   input logic         clk,
@@ -20,4 +22,4 @@ module mrs_hs_chk #(
   a_known : assert property (@(posedge clk) disable iff (!rst_n)
     valid |-> !$isunknown(data));
 
-endmodule
+endinterface

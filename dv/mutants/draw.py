@@ -1,0 +1,111 @@
+#!/usr/bin/env python3
+"""Draw RTL lines for mutation and append them to the mutant table."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+# Fault operators, tried in this order on each drawn line
+OPERATORS = [
+    ("eq_ne", r"==", "!="),
+    ("ne_eq", r"!=", "=="),
+    ("and_or", r"&&", "||"),
+    ("or_and", r"\|\|", "&&"),
+    ("lt_le", r"(?<![<=])<(?![<=])", "<="),
+    ("gt_ge", r"(?<![>=-])>(?![>=])", ">="),
+    ("inc_dec", r"\+ 1'b1", "- 1'b1"),
+    ("one_zero", r"1'b1", "1'b0"),
+    ("zero_one", r"1'b0", "1'b1"),
+    ("not_drop", r"!(?!=)", ""),
+    ("add_sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub_add", r"(?<=\s)-(?=\s)", "+"),
+    ("band_bor", r"(?<=\s)&(?=\s)", "|"),
+]
+
+CONTROL = re.compile(
+    r"state|valid|ready|count|ptr|last|done|start|busy|owner|full|empty|"
+    r"grant|req|stall|abort|pending|armed|hold|in_use|credit|outstanding")
+
+SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|assign\s+\w+\s*=\s*'0;)")
+
+
+def candidates(units):
+    """Yield (unit, file, line number, text) for lines that take an operator."""
+    for unit in units:
+        for path in sorted(Path("rtl", unit).glob("*.sv")):
+            if path.name.endswith("_chk.sv") or path.name.endswith("_bind.sv"):
+                continue
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if SKIP.match(text) or "<=" not in text and "=" not in text:
+                    continue
+                if any(re.search(pattern, code_part(text)) for _, pattern, _ in OPERATORS):
+                    yield unit, str(path), number, text
+
+
+def code_part(text):
+    return text.split("//", 1)[0]
+
+
+def mutate(text):
+    code = code_part(text)
+    for name, pattern, replacement in OPERATORS:
+        match = re.search(pattern, code)
+        if match:
+            return name, code[:match.start()] + replacement + code[match.end():] + text[len(code):]
+    return None, None
+
+
+def shuffled(lines, seed):
+    """Order lines with shuf and a fixed random source."""
+    source = Path("build/mutants/random_source")
+    source.parent.mkdir(parents=True, exist_ok=True)
+    source.write_bytes((seed * 4096).encode())
+    result = subprocess.run(["shuf", f"--random-source={source}"], input="\n".join(lines),
+                            capture_output=True, text=True, check=True)
+    return result.stdout.splitlines()
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--units", nargs="+", required=True)
+    parser.add_argument("--count", type=int, default=30)
+    parser.add_argument("--seed", default="motueka")
+    parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    args = parser.parse_args()
+
+    table = Path(args.table)
+    rows = table.read_text().splitlines() if table.exists() else []
+    taken = {tuple(row.split("\t")[2:4]) for row in rows[1:]}
+    next_id = len(rows)
+
+    pools = {"control": [], "datapath": []}
+    for unit, path, number, text in candidates(args.units):
+        if (path, str(number)) in taken:
+            continue
+        kind = "control" if CONTROL.search(code_part(text)) else "datapath"
+        pools[kind].append(f"{unit}\t{path}\t{number}")
+
+    drawn = []
+    for kind in ("control", "datapath"):
+        share = args.count // 2 if kind == "control" else args.count - args.count // 2
+        for entry in shuffled(pools[kind], args.seed + kind)[:share]:
+            drawn.append((kind, entry))
+    print(f"drew {len(drawn)} lines from {sum(len(p) for p in pools.values())} candidates")
+
+    if not rows:
+        rows = ["id\tunit\tfile\tline\tkind\toperator\told\tnew\ttest"]
+    for kind, entry in drawn:
+        unit, path, number = entry.split("\t")
+        text = Path(path).read_text().splitlines()[int(number) - 1]
+        operator, new = mutate(text)
+        rows.append("\t".join([f"m{next_id:02d}", unit, path, number, kind, operator,
+                               text.strip(), new.strip(), f"test-{unit}"]))
+        next_id += 1
+    table.write_text("\n".join(rows) + "\n")
+    print(f"table {table} has {len(rows) - 1} rows")
+
+
+if __name__ == "__main__":
+    sys.exit(main())
