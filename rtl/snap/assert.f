@@ -1,0 +1,2 @@
+rtl/snap/mrs_snap_chk.sv
+rtl/snap/mrs_snap_bind.sv

@@ -1,0 +1,2 @@
+rtl/snap/mrs_snap_cal.sv
+rtl/snap/mrs_snap.sv

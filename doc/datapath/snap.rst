@@ -1,0 +1,82 @@
+Snapshot fetch and calibration
+------------------------------
+
+Snapshot fetch reads the detection list of the frame in order, fetches the
+768-byte snapshot of each detection from the Doppler cube ``DC[s]`` of the
+frame's slot, and hands 72 calibrated elements per detection to the beamformer
+and to DML1. The channel map (table 3) and the calibration table (table 4) are
+read from the set that the frame's ``TABLE_SET`` names.
+
+Values below are integers. ``round(v, n)`` is ``(v + 2^(n-1)) >> n`` with an
+arithmetic shift, and ``sat(v, n)`` clamps ``v`` to -2^(n-1) to 2^(n-1) - 1.
+
+Snapshot
+~~~~~~~~
+
+The snapshot of detection (``r``, ``d``) holds the 192 channels of that cell.
+Channel ``v`` is the 32-bit word at bytes ``4v`` to ``4v + 3``, with ``x_I`` in
+bits 15:0 and ``x_Q`` in bits 31:16, each signed.
+
+Calibrated element
+~~~~~~~~~~~~~~~~~~
+
+Element ``m`` (0 to 71) takes the channel ``v = map[m]`` named by word ``m`` of
+the channel map. The calibration word of that channel, ``cal[v]``, holds ``c_I``
+in bits 15:0 and ``c_Q`` in bits 31:16, each signed with 14 fraction bits. The
+exact products are
+
+``p_I = x_I * c_I - x_Q * c_Q``
+
+``p_Q = x_I * c_Q + x_Q * c_I``
+
+and the element is
+
+``y_I = sat(round(p_I, 12), 20)``
+
+``y_Q = sat(round(p_Q, 12), 20)``
+
+so it carries 2 fraction bits (``mrs_pkg::CAL_FRAC``) in 20 bits
+(``mrs_pkg::CAL_W``). Saturation is reached only when both the sample and the
+coefficient are close to full scale, for example ``x`` = (-32768, -32768) with
+``c`` = (-32768, 32767).
+
+A channel map word above 191 names no channel, and its element is (0, 0).
+Elements 0 to 63 form the azimuth row in array order and elements 64 to 71 the
+elevation subarray, as table 3 lists them.
+
+Read errors
+~~~~~~~~~~~
+
+When any beat of a snapshot read returns an error, every one of the 72 elements
+of that detection is (0, 0) and carries ``read_error`` = 1. The detection still
+produces its elements, its meta entry and a beamformer result, so the stage
+completes as usual. One ``snap_read_error`` event is raised per failed
+snapshot, whatever the number of failed beats.
+
+Streams
+~~~~~~~
+
+For every detection in list order the unit sends:
+
+- the 72 elements (``mrs_elem_t``) in index order 0 to 71 on both ``bf_elem``
+  and ``dml_elem``, with ``last`` on element 71 and the detection's
+  ``read_error`` and CFAR ``noise`` on every element,
+- one ``mrs_meta_t`` with ``is_end`` = 0, the list entry (``mrs_det_t``), the
+  ``read_error`` flag, and ``total`` and ``drops`` zero.
+
+The two element streams carry identical data, and each consumer has its own
+``ready``, so one of them can run ahead of the other by the depth of its
+buffer. After the last detection's elements have been taken by both consumers,
+the unit sends one ``mrs_meta_t`` end marker with ``is_end`` = 1, ``det`` zero,
+``read_error`` = 0 and the ``total`` and ``drops`` of the list's end marker. An
+aborted frame's list holds only the end marker, so its meta stream is only that
+end marker.
+
+Throughput
+~~~~~~~~~~
+
+The unit keeps up to 16 snapshot reads in flight and issues a read only when it
+has reserved a landing slot for all 24 beats. Calibration produces one element
+per cycle, so with both consumers ready a detection takes 72 cycles once its
+snapshot has landed. This sustains one detection every 256 cycles with memory
+latencies of 80 to 120 cycles.

@@ -1,0 +1,613 @@
+// Snapshot fetch unit testbench
+
+module tb_snap;
+  import mrs_pkg::*;
+
+  localparam int unsigned ELEMS = N_AZ + N_EL;
+  localparam int unsigned MAX_ELEMS = 1 << 17;
+  localparam int unsigned LATENCY_MIN = 80;
+  localparam int unsigned LATENCY_MAX = 120;
+  localparam int unsigned BEAT_GAP_PCT = 10;
+  localparam int unsigned STALL_LIMIT = 20000;
+  localparam int unsigned PERIOD_LIMIT = 256;
+  localparam int unsigned SLOTS = 16;
+  localparam int unsigned ELEM_BITS = $bits(mrs_elem_t);
+
+  class det_c;
+    int unsigned        range;
+    int unsigned        doppler;
+    int unsigned        snr;
+    int unsigned        noise;
+    int                 err_first;
+    int                 err_last;
+    logic        [31:0] snapshot  [N_CH];
+  endclass
+
+  class write_c;
+    int unsigned table_id;
+    int unsigned table_set;
+    int unsigned index;
+    logic [31:0] data;
+  endclass
+
+  class frame_c;
+    int unsigned slot;
+    int unsigned table_set;
+    bit          aborted;
+    int unsigned count;
+    int unsigned total;
+    int unsigned drops;
+    int unsigned bf_ready;
+    int unsigned dml_ready;
+    int unsigned meta_ready;
+    int unsigned req_ready;
+    int unsigned det_gap;
+    bit          unstalled;
+    int unsigned reset_at;
+    write_c      writes     [$];
+    det_c        dets       [$];
+  endclass
+
+  class read_c;
+    det_c        det;
+    int unsigned tag;
+    int unsigned due;
+  endclass
+
+  logic clk;
+  logic rst_n;
+
+  mrs_cfg_if cfg ();
+  mrs_tbl_if tbl ();
+  mrs_stage_if angle_stage ();
+  mrs_rd_if snap_rd ();
+  mrs_evt_if evt ();
+  mrs_hs_if #(
+    .W($bits(mrs_det_msg_t))
+  ) det (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
+    .W(ELEM_BITS)
+  ) bf_elem (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
+    .W(ELEM_BITS)
+  ) dml_elem (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
+    .W($bits(mrs_meta_t))
+  ) meta (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  mrs_snap dut (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg        (cfg),
+    .tbl        (tbl),
+    .angle_stage(angle_stage),
+    .det        (det),
+    .snap_rd    (snap_rd),
+    .bf_elem    (bf_elem),
+    .dml_elem   (dml_elem),
+    .meta       (meta),
+    .evt        (evt)
+  );
+
+  frame_c                      frames       [        $];
+  logic        [ELEM_BITS-1:0] expected     [MAX_ELEMS];
+  int unsigned                 cycle;
+  int unsigned                 errors;
+  int unsigned                 frame_index;
+  bit                          frame_active;
+  bit                          frame_ended;
+  int unsigned                 elems_before;
+
+  // Clock and cycle count
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+  end
+
+  function automatic void fail(string message);
+    errors++;
+    $display("tb_snap: ERROR cycle %0d frame %0d: %s", cycle, frame_index, message);
+  endfunction
+
+  // Read the frames, tables and snapshots
+  task automatic load(string dir);
+    int     fd;
+    string  kind;
+    write_c pending[$];
+    frame_c frame;
+    det_c   entry;
+    int     code;
+    fd = $fopen({dir, "/script.txt"}, "r");
+    if (fd == 0) begin
+      $fatal(1, "tb_snap: cannot open %s/script.txt", dir);
+    end
+    while ($fscanf(
+      fd, "%s", kind
+    ) == 1) begin
+      if (kind == "T") begin
+        write_c w = new();
+        code = $fscanf(fd, "%d %d %d %h", w.table_id, w.table_set, w.index, w.data);
+        pending.push_back(w);
+      end else if (kind == "F") begin
+        frame = new();
+        code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          frame.slot,
+          frame.table_set,
+          frame.aborted,
+          frame.count,
+          frame.total,
+          frame.drops,
+          frame.bf_ready,
+          frame.dml_ready,
+          frame.meta_ready,
+          frame.req_ready,
+          frame.det_gap,
+          frame.unstalled,
+          frame.reset_at
+        );
+        frame.writes = pending;
+        pending.delete();
+        frames.push_back(frame);
+      end else if (kind == "D") begin
+        entry = new();
+        code = $fscanf(
+          fd,
+          "%d %d %d %d %d %d",
+          entry.range,
+          entry.doppler,
+          entry.snr,
+          entry.noise,
+          entry.err_first,
+          entry.err_last
+        );
+        frame.dets.push_back(entry);
+      end else if (kind == "S") begin
+        for (int v = 0; v < N_CH; v++) begin
+          code = $fscanf(fd, "%h", entry.snapshot[v]);
+        end
+      end else begin
+        $fatal(1, "tb_snap: bad script record %s", kind);
+      end
+    end
+    $fclose(fd);
+  endtask
+
+  // Frame sequence
+  initial begin
+    string dir;
+    int    elems_total;
+    if (!$value$plusargs("dir=%s", dir)) begin
+      $fatal(1, "tb_snap: +dir=<vector directory> is required");
+    end
+    load(dir);
+    elems_total = 0;
+    foreach (frames[f]) begin
+      elems_total += frames[f].dets.size() * ELEMS;
+    end
+    $readmemh({dir, "/elems.hex"}, expected, 0, elems_total - 1);
+    $display("tb_snap: %0d frames, %0d detections", frames.size(), elems_total / ELEMS);
+
+    rst_n               = 1'b0;
+    tbl.wr              = 1'b0;
+    tbl.id              = '0;
+    tbl.set             = 1'b0;
+    tbl.index           = '0;
+    tbl.data            = '0;
+    angle_stage.start   = 1'b0;
+    angle_stage.frame   = '0;
+    angle_stage.slot    = 1'b0;
+    angle_stage.aborted = 1'b0;
+    angle_stage.done    = 1'b0;
+    cfg.ctx[0]          = '0;
+    cfg.ctx[1]          = '0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+
+    foreach (frames[f]) begin
+      automatic frame_c frame = frames[f];
+
+      // Load the tables named before this frame
+      foreach (frame.writes[i]) begin
+        tbl.wr    <= 1'b1;
+        tbl.id    <= TBL_ID_W'(frame.writes[i].table_id);
+        tbl.set   <= frame.writes[i].table_set[0];
+        tbl.index <= TBL_INDEX_W'(frame.writes[i].index);
+        tbl.data  <= frame.writes[i].data;
+        @(posedge clk);
+      end
+      tbl.wr <= 1'b0;
+
+      // Start the angle stage of the frame
+      cfg.ctx[frame.slot].table_set <= frame.table_set[0];
+      @(posedge clk);
+      frame_index = f;
+      frame_ended = 1'b0;
+      req_count   = 0;
+      angle_stage.start   <= 1'b1;
+      angle_stage.frame   <= FRAME_W'(f);
+      angle_stage.slot    <= frame.slot[0];
+      angle_stage.aborted <= frame.aborted;
+      @(posedge clk);
+      angle_stage.start <= 1'b0;
+      frame_active = 1'b1;
+      $display("tb_snap: frame %0d starts, slot %0d, table set %0d, %0d detections, aborted %0b",
+               f, frame.slot, frame.table_set, frame.dets.size(), frame.aborted);
+      if (frame.reset_at != 0) begin
+        repeat (frame.reset_at) @(posedge clk);
+        if (frame_ended) begin
+          fail("frame ended before its reset");
+        end
+        reset_in_traffic(frame);
+      end else begin
+        wait (frame_ended);
+      end
+      frame_active = 1'b0;
+      repeat (20) @(posedge clk);
+    end
+    finish();
+  end
+
+  // Reset in mid-frame, then drop the rest of the frame
+  task automatic reset_in_traffic(frame_c frame);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    $display("tb_snap: reset at cycle %0d with %0d reads outstanding, %0d of %0d elements taken",
+             cycle, outstanding, bf_count - elems_before, frame.dets.size() * ELEMS);
+    reads.delete();
+    outstanding       = 0;
+    outstanding_max   = 0;
+    reserved_max      = 0;
+    elems_before      = elems_before + frame.dets.size() * ELEMS;
+    bf_count          = elems_before;
+    dml_count         = elems_before;
+    meta_count        = 0;
+    read_error_events = read_errors_sent;
+    meta_cycle.delete();
+    repeat (3) @(posedge clk);
+    rst_n <= 1'b1;
+    frame_ended = 1'b1;
+  endtask
+
+  // List stream: entries in order, then the end marker
+  int unsigned  det_sent;
+  logic         det_valid;
+  mrs_det_msg_t det_data;
+
+  assign det.valid = det_valid;
+  assign det.data  = det_data;
+
+  always @(posedge clk) begin
+    automatic int unsigned next = det_sent;
+    automatic frame_c frame;
+    if (!rst_n || !frame_active) begin
+      det_valid <= 1'b0;
+      det_sent  <= 0;
+    end else begin
+      frame = frames[frame_index];
+      if (det_valid && det.ready) begin
+        next++;
+      end
+      if (det_valid && !det.ready) begin
+        det_valid <= 1'b1;
+      end else if (next <= frame.dets.size() && $urandom_range(99) >= frame.det_gap) begin
+        det_valid <= 1'b1;
+        det_data  <= '0;
+        if (next == frame.dets.size()) begin
+          det_data.is_end <= 1'b1;
+          det_data.total  <= DET_CNT_W'(frame.total);
+          det_data.drops  <= DET_CNT_W'(frame.drops);
+        end else begin
+          det_data.det.range   <= RANGE_W'(frame.dets[next].range);
+          det_data.det.doppler <= DOPPLER_W'(frame.dets[next].doppler);
+          det_data.det.snr     <= SNR_W'(frame.dets[next].snr);
+          det_data.det.noise   <= NCI_W'(frame.dets[next].noise);
+        end
+      end else begin
+        det_valid <= 1'b0;
+      end
+      det_sent <= next;
+    end
+  end
+
+  // Memory: requests in order, data after 80 to 120 cycles, never stalled
+  read_c       reads            [$];
+  int unsigned req_count;
+  int unsigned beat;
+  int unsigned outstanding;
+  int unsigned outstanding_max;
+  int unsigned reserved_max;
+  int unsigned read_errors_sent;
+  logic        req_ready;
+
+  assign snap_rd.req_ready = req_ready;
+
+  always @(posedge clk) begin
+    automatic frame_c frame = frames[frame_index];
+    if (!rst_n) begin
+      req_ready <= 1'b0;
+    end else begin
+      req_ready <= $urandom_range(99) < frame.req_ready;
+      if (snap_rd.req_valid && snap_rd.req_ready) begin
+        accept_request(frame);
+      end
+    end
+  end
+
+  task automatic accept_request(frame_c frame);
+    read_c rd = new();
+    det_c  want;
+    if (req_count >= frame.dets.size()) begin
+      fail("read request beyond the list");
+      return;
+    end
+    want = frame.dets[req_count];
+    if (snap_rd.req.slot != frame.slot[0] || snap_rd.req.range != RANGE_W'(want.range)
+        || snap_rd.req.doppler != DOPPLER_W'(want.doppler)) begin
+      fail($sformatf(
+           "request %0d for slot %0d cell (%0d, %0d), expected slot %0d cell (%0d, %0d)",
+           req_count,
+           snap_rd.req.slot,
+           snap_rd.req.range,
+           snap_rd.req.doppler,
+           frame.slot,
+           want.range,
+           want.doppler
+           ));
+    end
+    rd.det = want;
+    rd.tag = snap_rd.req.tag;
+    rd.due = cycle + $urandom_range(LATENCY_MAX, LATENCY_MIN);
+    reads.push_back(rd);
+    req_count++;
+    outstanding++;
+    if (outstanding > outstanding_max) begin
+      outstanding_max = outstanding;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      snap_rd.data_valid <= 1'b0;
+      snap_rd.data_last  <= 1'b0;
+      snap_rd.data_error <= 1'b0;
+      snap_rd.data_tag   <= '0;
+      snap_rd.data       <= '0;
+      beat               <= 0;
+    end else if (reads.size() != 0 && reads[0].due <= cycle && (beat == 0 || $urandom_range(
+        99
+      ) >= BEAT_GAP_PCT)) begin
+      automatic read_c rd = reads[0];
+      for (int lane = 0; lane < AXI_DATA_W / 32; lane++) begin
+        snap_rd.data[32*lane+:32] <= rd.det.snapshot[8*beat+lane];
+      end
+      snap_rd.data_valid <= 1'b1;
+      snap_rd.data_tag   <= 4'(rd.tag);
+      snap_rd.data_error <= int'(beat) >= rd.det.err_first && int'(beat) <= rd.det.err_last;
+      snap_rd.data_last  <= beat == SNAP_BEATS - 1;
+      if (beat == SNAP_BEATS - 1) begin
+        void'(reads.pop_front());
+        outstanding--;
+        read_errors_sent += rd.det.err_first >= 0;
+        beat <= 0;
+      end else begin
+        beat <= beat + 1;
+      end
+    end else begin
+      snap_rd.data_valid <= 1'b0;
+      snap_rd.data_last  <= 1'b0;
+      snap_rd.data_error <= 1'b0;
+    end
+  end
+
+  // Slots reserved inside the unit, for the report
+  always @(posedge clk) begin
+    if (rst_n && int'(dut.in_flight_q) > reserved_max) begin
+      reserved_max <= dut.in_flight_q;
+    end
+  end
+
+  // Element and meta consumers
+  int unsigned bf_count;
+  int unsigned dml_count;
+  int unsigned meta_count;
+  int unsigned meta_cycle        [$];
+  int unsigned read_error_events;
+  logic        bf_ready;
+  logic        dml_ready;
+  logic        meta_ready;
+
+  assign bf_elem.ready  = bf_ready;
+  assign dml_elem.ready = dml_ready;
+  assign meta.ready     = meta_ready;
+
+  always @(posedge clk) begin
+    automatic frame_c frame = frames[frame_index];
+    if (!rst_n) begin
+      bf_ready   <= 1'b0;
+      dml_ready  <= 1'b0;
+      meta_ready <= 1'b0;
+    end else begin
+      bf_ready   <= $urandom_range(99) < frame.bf_ready;
+      dml_ready  <= $urandom_range(99) < frame.dml_ready;
+      meta_ready <= $urandom_range(99) < frame.meta_ready;
+      if (bf_elem.valid && bf_elem.ready) begin
+        check_elem("bf_elem", bf_count, bf_elem.data);
+        bf_count++;
+      end
+      if (dml_elem.valid && dml_elem.ready) begin
+        check_elem("dml_elem", dml_count, dml_elem.data);
+        dml_count++;
+      end
+      if (meta.valid && meta.ready) begin
+        check_meta(frame, meta.data);
+      end
+      if (evt.snap_read_error) begin
+        read_error_events++;
+      end
+    end
+  end
+
+  function automatic void check_elem(string name, int unsigned n, logic [ELEM_BITS-1:0] word);
+    mrs_elem_t got;
+    mrs_elem_t want;
+    got  = word;
+    want = expected[n];
+    if (n >= elems_before + frames[frame_index].dets.size() * ELEMS) begin
+      fail($sformatf("%s element %0d beyond the frame", name, n));
+    end else if (got !== want) begin
+      fail($sformatf(
+           "%s element %0d: index %0d value (%0d, %0d) error %0b noise %h last %0b, expected index %0d value (%0d, %0d) error %0b noise %h last %0b",
+           name,
+           n,
+           got.index,
+           int'($signed(
+             got.value.i
+           )),
+           int'($signed(
+             got.value.q
+           )),
+           got.read_error,
+           got.noise,
+           got.last,
+           want.index,
+           int'($signed(
+             want.value.i
+           )),
+           int'($signed(
+             want.value.q
+           )),
+           want.read_error,
+           want.noise,
+           want.last
+           ));
+    end
+  endfunction
+
+  function automatic void check_meta(frame_c frame, mrs_meta_t got);
+    mrs_meta_t   want;
+    int unsigned done;
+    want = '0;
+    if (meta_count < frame.dets.size()) begin
+      det_c entry = frame.dets[meta_count];
+      want.det.range   = RANGE_W'(entry.range);
+      want.det.doppler = DOPPLER_W'(entry.doppler);
+      want.det.snr     = SNR_W'(entry.snr);
+      want.det.noise   = NCI_W'(entry.noise);
+      want.read_error  = entry.err_first >= 0;
+      meta_cycle.push_back(cycle);
+    end else begin
+      want.is_end = 1'b1;
+      want.total  = DET_CNT_W'(frame.total);
+      want.drops  = DET_CNT_W'(frame.drops);
+    end
+    if (got !== want) begin
+      fail($sformatf(
+           "meta %0d: end %0b cell (%0d, %0d) snr %0d noise %h error %0b total %0d drops %0d, expected end %0b cell (%0d, %0d) snr %0d noise %h error %0b total %0d drops %0d",
+           meta_count,
+           got.is_end,
+           got.det.range,
+           got.det.doppler,
+           got.det.snr,
+           got.det.noise,
+           got.read_error,
+           got.total,
+           got.drops,
+           want.is_end,
+           want.det.range,
+           want.det.doppler,
+           want.det.snr,
+           want.det.noise,
+           want.read_error,
+           want.total,
+           want.drops
+           ));
+    end
+    meta_count++;
+    if (got.is_end) begin
+      done = elems_before + frame.dets.size() * ELEMS;
+      if (bf_count != done || dml_count != done) begin
+        fail($sformatf(
+             "end marker with %0d and %0d of %0d elements taken", bf_count, dml_count, done));
+      end
+      report_frame(frame);
+      elems_before = done;
+      meta_count   = 0;
+      frame_ended  = 1'b1;
+    end
+  endfunction
+
+  function automatic void report_frame(frame_c frame);
+    real period;
+    $display(
+      "tb_snap: frame %0d done at cycle %0d, %0d detections, max %0d reads outstanding, %0d slots reserved",
+      frame_index, cycle, frame.dets.size(), outstanding_max, reserved_max);
+    if (frame.unstalled && meta_cycle.size() > 1) begin
+      period = real'(meta_cycle[$] - meta_cycle[0]) / real'(meta_cycle.size() - 1);
+      $display("tb_snap: %0.1f cycles per detection with every consumer ready", period);
+      if (period > PERIOD_LIMIT) begin
+        fail($sformatf("throughput %0.1f cycles per detection", period));
+      end
+    end
+    if (frame.dets.size() >= 2 * SLOTS && (outstanding_max != SLOTS || reserved_max != SLOTS)) begin
+      fail($sformatf(
+           "in flight reached %0d reads and %0d slots, expected %0d",
+           outstanding_max,
+           reserved_max,
+           SLOTS
+           ));
+    end
+    meta_cycle.delete();
+    outstanding_max = 0;
+    reserved_max    = 0;
+  endfunction
+
+  // Stop when nothing moves
+  int unsigned idle_cycles;
+
+  always @(posedge clk) begin
+    if (rst_n && frame_active && !(snap_rd.data_valid || (det.valid && det.ready)
+        || (bf_elem.valid && bf_elem.ready) || (dml_elem.valid && dml_elem.ready)
+        || (meta.valid && meta.ready) || reads.size() != 0)) begin
+      idle_cycles <= idle_cycles + 1;
+    end else begin
+      idle_cycles <= 0;
+    end
+    if (idle_cycles > STALL_LIMIT) begin
+      $fatal(1, "tb_snap: no progress for %0d cycles in frame %0d", STALL_LIMIT, frame_index);
+    end
+  end
+
+  task automatic finish();
+    if (read_error_events != read_errors_sent) begin
+      fail($sformatf(
+           "%0d read error events for %0d failed snapshots", read_error_events, read_errors_sent));
+    end
+    $display("tb_snap: %0d elements on each stream, %0d read error events", bf_count,
+             read_error_events);
+    if (errors != 0) begin
+      $fatal(1, "tb_snap: FAIL %0d errors", errors);
+    end
+    $display("tb_snap: PASS");
+    $finish;
+  endtask
+
+endmodule

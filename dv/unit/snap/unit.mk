@@ -1,0 +1,28 @@
+# Snapshot fetch unit test
+
+SNAP_BUILD := $(BUILD)/snap
+SNAP_SIM   := $(SNAP_BUILD)/obj/Vtb_snap
+SNAP_SRCS  := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
+              $(sort $(wildcard rtl/common/*.sv)) \
+              $(shell cat rtl/snap/snap.f) \
+              rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
+              rtl/assert/mrs_common_bind.sv $(shell cat rtl/snap/assert.f) \
+              dv/unit/snap/tb_snap.sv
+SNAP_GEN   := dv/unit/snap/snap_cases.py dv/unit/snap/snap_model.py
+
+UNIT_TESTS += test-snap
+
+.PHONY: test-snap
+
+$(SNAP_SIM): $(SNAP_SRCS) dv/unit/snap/unit.mk
+	@echo "== snap: build"
+	@mkdir -p $(SNAP_BUILD)
+	$(VERILATOR) $(VL_SIM) --top-module tb_snap -Mdir $(SNAP_BUILD)/obj $(SNAP_SRCS)
+
+$(SNAP_BUILD)/vectors/script.txt: dv/tests/cases/snap.json $(SNAP_GEN)
+	@echo "== snap: frames and expected elements"
+	$(PYTHON) dv/unit/snap/snap_cases.py $< $(SNAP_BUILD)/vectors
+
+test-snap: $(SNAP_SIM) $(SNAP_BUILD)/vectors/script.txt
+	@echo "== snap: run"
+	$(SNAP_SIM) +dir=$(SNAP_BUILD)/vectors $(VL_RUN)

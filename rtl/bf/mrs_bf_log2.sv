@@ -1,0 +1,69 @@
+// Log2 of an unsigned integer with four fraction bits
+
+module mrs_bf_log2 #(
+  parameter int unsigned IN_W = 32,
+  localparam int unsigned POS_W = $clog2(IN_W),
+  localparam int unsigned FRAC_IDX_W = 5,
+  localparam int unsigned SNR_FRAC_W = 4,
+  localparam int unsigned LOG_W = POS_W + SNR_FRAC_W + 1
+) (
+  input  logic [ IN_W-1:0] value,
+  output logic [LOG_W-1:0] log2
+);
+
+  // round(16 * log2(1 + f / 32))
+  localparam logic [4:0] FRACTION[32] = '{
+    5'd0,
+    5'd1,
+    5'd1,
+    5'd2,
+    5'd3,
+    5'd3,
+    5'd4,
+    5'd5,
+    5'd5,
+    5'd6,
+    5'd6,
+    5'd7,
+    5'd7,
+    5'd8,
+    5'd8,
+    5'd9,
+    5'd9,
+    5'd10,
+    5'd10,
+    5'd11,
+    5'd11,
+    5'd12,
+    5'd12,
+    5'd13,
+    5'd13,
+    5'd13,
+    5'd14,
+    5'd14,
+    5'd15,
+    5'd15,
+    5'd15,
+    5'd16
+  };
+
+  logic [     POS_W-1:0] position;
+  logic [FRAC_IDX_W-1:0] fraction;
+
+  // Find the leading one
+  always_comb begin
+    position = '0;
+    for (int i = 0; i < IN_W; i++) begin
+      if (value[i]) begin
+        position = POS_W'(i);
+      end
+    end
+  end
+
+  // Take the five bits below it, with zeros below bit 0
+  assign fraction = FRAC_IDX_W'(({value, FRAC_IDX_W'(0)} << (POS_W'(IN_W - 1) - position))
+                                >> (IN_W - 1));
+
+  assign log2 = (value == '0) ? '0 : {1'b0, position, SNR_FRAC_W'(0)} + LOG_W'(FRACTION[fraction]);
+
+endmodule

@@ -1,0 +1,481 @@
+// Snapshot fetch and calibration
+
+module mrs_snap
+  import mrs_pkg::*;
+#(
+  localparam int unsigned SLOTS = 16,
+  localparam int unsigned SLOT_W = $clog2(SLOTS),
+  localparam int unsigned SLOT_CNT_W = $clog2(SLOTS + 1),
+  localparam int unsigned ELEMS = N_AZ + N_EL,
+  localparam int unsigned ELEM_W = $clog2(ELEMS),
+  localparam int unsigned BEAT_W = $clog2(SNAP_BEATS),
+  localparam int unsigned LAND_DEPTH = SLOTS * SNAP_BEATS,
+  localparam int unsigned LAND_ADDR_W = $clog2(LAND_DEPTH),
+  localparam int unsigned MAP_DEPTH = 2 * ELEMS,
+  localparam int unsigned MAP_ADDR_W = $clog2(MAP_DEPTH),
+  localparam int unsigned CAL_DEPTH = 2 * N_CH,
+  localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH),
+  localparam int unsigned COEF_WORD_W = 32,
+  localparam int unsigned LANES = AXI_DATA_W / $bits(mrs_cplx16_t),
+  localparam int unsigned LANE_W = $clog2(LANES),
+  localparam int unsigned ELEM_FIFO_DEPTH = 16,
+  localparam int unsigned ELEM_CNT_W = $clog2(ELEM_FIFO_DEPTH + 1),
+  localparam int unsigned META_FIFO_DEPTH = 4,
+  localparam int unsigned META_CNT_W = $clog2(META_FIFO_DEPTH + 1),
+  localparam int unsigned CAL_LATENCY = 3,
+  localparam int unsigned PIPE_CNT_W = $clog2(CAL_LATENCY + 3)
+) (
+  input logic                clk,
+  input logic                rst_n,
+        mrs_cfg_if.unit      cfg,
+        mrs_tbl_if.unit      tbl,
+        mrs_stage_if.monitor angle_stage,
+        mrs_hs_if.sink       det,
+        mrs_rd_if.client     snap_rd,
+        mrs_hs_if.source     bf_elem,
+        mrs_hs_if.source     dml_elem,
+        mrs_hs_if.source     meta,
+        mrs_evt_if.snap      evt
+);
+
+  // Element side data that travels with the calibration pipeline
+  typedef struct packed {
+    logic [ELEM_W-1:0] index;
+    logic              last;
+    logic              read_error;
+    logic [NCI_W-1:0]  noise;
+  } side_t;
+
+  // Frame context
+  logic                            cube_slot_q;
+  logic                            table_set_q;
+
+  // List intake and request
+  mrs_det_msg_t                    det_msg;
+  logic                            det_take;
+  logic                            alloc;
+  logic                            req_valid_q;
+  mrs_mreq_t                       req_q;
+
+  // Landing slots
+  logic          [     SLOT_W-1:0] issue_ptr_q;
+  logic          [     SLOT_W-1:0] read_ptr_q;
+  logic          [ SLOT_CNT_W-1:0] in_flight_q;
+  mrs_det_t                        slot_det_q         [      SLOTS];
+  logic          [      SLOTS-1:0] slot_landed_q;
+  logic          [      SLOTS-1:0] slot_error_q;
+  logic          [     BEAT_W-1:0] beat_q;
+  logic                            beat_error_q;
+  logic                            land_last;
+  logic                            land_error;
+  logic          [LAND_ADDR_W-1:0] land_waddr;
+  logic                            read_error_event_q;
+
+  // Readout
+  logic          [     ELEM_W-1:0] elem_q;
+  logic                            elem_last;
+  logic                            issue;
+  logic                            free;
+  logic          [     SLOT_W-1:0] free_slot;
+  logic                            head_landed;
+  logic                            credit_ok;
+  logic                            meta_ok;
+
+  // Calibration pipeline
+  logic                            r1_valid_q;
+  logic          [     SLOT_W-1:0] r1_slot_q;
+  side_t                           r1_side_q;
+  logic                            r2_valid_q;
+  logic          [     SLOT_W-1:0] r2_slot_q;
+  side_t                           r2_side_q;
+  logic          [     LANE_W-1:0] r2_lane_q;
+  logic                            r2_zero_q;
+  logic          [CAL_LATENCY-1:0] cal_valid_q;
+  side_t                           cal_side_q         [CAL_LATENCY];
+  logic          [       CH_W-1:0] channel;
+  logic                            channel_ok;
+  logic          [ MAP_ADDR_W-1:0] map_raddr;
+  logic          [       CH_W-1:0] map_rdata;
+  logic          [LAND_ADDR_W-1:0] land_raddr;
+  logic          [ AXI_DATA_W-1:0] land_rdata;
+  logic          [ CAL_ADDR_W-1:0] cal_raddr;
+  logic          [COEF_WORD_W-1:0] cal_rdata;
+  mrs_cplx_cal_t                   cal_value;
+  mrs_elem_t                       elem_out;
+
+  // Tables
+  logic                            map_we;
+  logic          [ MAP_ADDR_W-1:0] map_waddr;
+  logic                            cal_we;
+  logic          [ CAL_ADDR_W-1:0] cal_waddr;
+
+  // Output buffers
+  logic                            bf_in_ready;
+  logic                            dml_in_ready;
+  logic          [ ELEM_CNT_W-1:0] bf_count;
+  logic          [ ELEM_CNT_W-1:0] dml_count;
+  logic          [ ELEM_CNT_W-1:0] bf_used;
+  logic          [ ELEM_CNT_W-1:0] dml_used;
+  logic          [ PIPE_CNT_W-1:0] pipe_q;
+  logic                            push;
+  logic                            meta_push;
+  mrs_meta_t                       meta_in;
+  logic                            meta_in_ready;
+  logic          [ META_CNT_W-1:0] meta_count;
+  logic                            unused_fifo_state;
+
+  // End of list
+  logic                            end_pending_q;
+  logic          [  DET_CNT_W-1:0] end_total_q;
+  logic          [  DET_CNT_W-1:0] end_drops_q;
+  logic                            end_push;
+
+  // Latch the cube slot and table set of the frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cube_slot_q <= 1'b0;
+      table_set_q <= 1'b0;
+    end else if (angle_stage.start) begin
+      cube_slot_q <= angle_stage.slot;
+      table_set_q <= cfg.ctx[angle_stage.slot].table_set;
+    end
+  end
+
+  // Take a list entry once a landing slot is reserved for it
+  assign det_msg  = det.data;
+  assign det.ready = !end_pending_q && !req_valid_q && (in_flight_q != SLOT_CNT_W'(SLOTS));
+  assign det_take = det.valid && det.ready;
+  assign alloc    = det_take && !det_msg.is_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_q <= 1'b0;
+    end else if (alloc) begin
+      req_valid_q <= 1'b1;
+    end else if (snap_rd.req_ready) begin
+      req_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      req_q         <= '0;
+      req_q.slot    <= cube_slot_q;
+      req_q.range   <= det_msg.det.range;
+      req_q.doppler <= det_msg.det.doppler;
+      req_q.tag     <= issue_ptr_q;
+    end
+  end
+
+  assign snap_rd.req_valid = req_valid_q;
+  assign snap_rd.req       = req_q;
+
+  // Keep the list entry of each slot
+  always_ff @(posedge clk) begin
+    if (alloc) begin
+      slot_det_q[issue_ptr_q] <= det_msg.det;
+    end
+  end
+
+  // Count reserved slots
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      issue_ptr_q <= '0;
+      in_flight_q <= '0;
+    end else begin
+      if (alloc) begin
+        issue_ptr_q <= issue_ptr_q + 1'b1;
+      end
+      in_flight_q <= in_flight_q + SLOT_CNT_W'(alloc) - SLOT_CNT_W'(free);
+    end
+  end
+
+  // Land the beats of each snapshot in its slot
+  assign land_last = snap_rd.data_valid && snap_rd.data_last;
+  assign land_error = beat_error_q || snap_rd.data_error;
+  assign land_waddr = LAND_ADDR_W'(snap_rd.data_tag) * LAND_ADDR_W'(SNAP_BEATS)
+                    + LAND_ADDR_W'(beat_q);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_q       <= '0;
+      beat_error_q <= 1'b0;
+    end else if (snap_rd.data_valid) begin
+      beat_q       <= snap_rd.data_last ? '0 : beat_q + 1'b1;
+      beat_error_q <= snap_rd.data_last ? 1'b0 : land_error;
+    end
+  end
+
+  mrs_ram_1r1w #(
+    .DEPTH(LAND_DEPTH),
+    .WIDTH(AXI_DATA_W)
+  ) u_land (
+    .clk  (clk),
+    .we   (snap_rd.data_valid),
+    .waddr(land_waddr),
+    .wdata(snap_rd.data),
+    .re   (r1_valid_q),
+    .raddr(land_raddr),
+    .rdata(land_rdata)
+  );
+
+  // Track landed slots and their read errors
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_landed_q <= '0;
+      slot_error_q  <= '0;
+    end else begin
+      if (free) begin
+        slot_landed_q[free_slot] <= 1'b0;
+      end
+      if (land_last) begin
+        slot_landed_q[snap_rd.data_tag] <= 1'b1;
+        slot_error_q[snap_rd.data_tag]  <= land_error;
+      end
+    end
+  end
+
+  // Raise one event per failed snapshot
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      read_error_event_q <= 1'b0;
+    end else begin
+      read_error_event_q <= land_last && land_error;
+    end
+  end
+
+  assign evt.snap_read_error = read_error_event_q;
+
+  // Issue one element per cycle from the oldest landed slot
+  assign head_landed = slot_landed_q[read_ptr_q];
+  assign credit_ok   = (bf_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH))
+                    && (dml_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH));
+  assign meta_ok = (elem_q != '0) || meta_in_ready;
+  assign issue = head_landed && credit_ok && meta_ok;
+  assign elem_last = (elem_q == ELEM_W'(ELEMS - 1));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      elem_q     <= '0;
+      read_ptr_q <= '0;
+    end else if (issue) begin
+      elem_q <= elem_last ? '0 : elem_q + 1'b1;
+      if (elem_last) begin
+        read_ptr_q <= read_ptr_q + 1'b1;
+      end
+    end
+  end
+
+  // Look up the channel of the element
+  assign map_raddr = table_set_q ? MAP_ADDR_W'(ELEMS) + MAP_ADDR_W'(elem_q) : MAP_ADDR_W'(elem_q);
+
+  mrs_ram_1r1w #(
+    .DEPTH(MAP_DEPTH),
+    .WIDTH(CH_W)
+  ) u_map (
+    .clk  (clk),
+    .we   (map_we),
+    .waddr(map_waddr),
+    .wdata(tbl.data[CH_W-1:0]),
+    .re   (issue),
+    .raddr(map_raddr),
+    .rdata(map_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r1_valid_q <= 1'b0;
+    end else begin
+      r1_valid_q <= issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) begin
+      r1_slot_q            <= read_ptr_q;
+      r1_side_q.index      <= elem_q;
+      r1_side_q.last       <= elem_last;
+      r1_side_q.read_error <= slot_error_q[read_ptr_q];
+      r1_side_q.noise      <= slot_det_q[read_ptr_q].noise;
+    end
+  end
+
+  // Read the channel's beat and coefficient
+  assign channel = map_rdata;
+  assign channel_ok = (channel < CH_W'(N_CH));
+  assign land_raddr = LAND_ADDR_W'(r1_slot_q) * LAND_ADDR_W'(SNAP_BEATS)
+                    + (channel_ok ? LAND_ADDR_W'(channel[CH_W-1:LANE_W]) : '0);
+  assign cal_raddr  = (table_set_q ? CAL_ADDR_W'(N_CH) : '0)
+                    + (channel_ok ? CAL_ADDR_W'(channel) : '0);
+
+  mrs_ram_1r1w #(
+    .DEPTH(CAL_DEPTH),
+    .WIDTH(COEF_WORD_W)
+  ) u_cal (
+    .clk  (clk),
+    .we   (cal_we),
+    .waddr(cal_waddr),
+    .wdata(tbl.data),
+    .re   (r1_valid_q),
+    .raddr(cal_raddr),
+    .rdata(cal_rdata)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r2_valid_q <= 1'b0;
+    end else begin
+      r2_valid_q <= r1_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (r1_valid_q) begin
+      r2_slot_q <= r1_slot_q;
+      r2_side_q <= r1_side_q;
+      r2_lane_q <= channel[LANE_W-1:0];
+      r2_zero_q <= !channel_ok || r1_side_q.read_error;
+    end
+  end
+
+  // Release the slot once its last beat has been read
+  assign free      = r2_valid_q && r2_side_q.last;
+  assign free_slot = r2_slot_q;
+
+  // Calibrate
+  mrs_snap_cal u_cal_mul (
+    .clk  (clk),
+    .beat (land_rdata),
+    .lane (r2_lane_q),
+    .zero (r2_zero_q),
+    .coef (cal_rdata),
+    .value(cal_value)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cal_valid_q <= '0;
+    end else begin
+      cal_valid_q <= {cal_valid_q[CAL_LATENCY-2:0], r2_valid_q};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cal_side_q[0] <= r2_side_q;
+    for (int i = 1; i < CAL_LATENCY; i++) begin
+      cal_side_q[i] <= cal_side_q[i-1];
+    end
+  end
+
+  assign push                = cal_valid_q[CAL_LATENCY-1];
+  assign elem_out.value      = cal_value;
+  assign elem_out.index      = cal_side_q[CAL_LATENCY-1].index;
+  assign elem_out.last       = cal_side_q[CAL_LATENCY-1].last;
+  assign elem_out.read_error = cal_side_q[CAL_LATENCY-1].read_error;
+  assign elem_out.noise      = cal_side_q[CAL_LATENCY-1].noise;
+
+  // Buffer the elements for each consumer
+  mrs_fifo #(
+    .WIDTH($bits(mrs_elem_t)),
+    .DEPTH(ELEM_FIFO_DEPTH)
+  ) u_bf_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (push),
+    .in_ready (bf_in_ready),
+    .in_data  (elem_out),
+    .out_valid(bf_elem.valid),
+    .out_ready(bf_elem.ready),
+    .out_data (bf_elem.data),
+    .count    (bf_count)
+  );
+
+  mrs_fifo #(
+    .WIDTH($bits(mrs_elem_t)),
+    .DEPTH(ELEM_FIFO_DEPTH)
+  ) u_dml_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (push),
+    .in_ready (dml_in_ready),
+    .in_data  (elem_out),
+    .out_valid(dml_elem.valid),
+    .out_ready(dml_elem.ready),
+    .out_data (dml_elem.data),
+    .count    (dml_count)
+  );
+
+  // Count buffer entries reserved by elements in the pipeline
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pipe_q <= '0;
+    end else begin
+      pipe_q <= pipe_q + PIPE_CNT_W'(issue) - PIPE_CNT_W'(push);
+    end
+  end
+
+  assign bf_used  = bf_count + ELEM_CNT_W'(pipe_q);
+  assign dml_used = dml_count + ELEM_CNT_W'(pipe_q);
+
+  // Hold the end marker until every element has been taken
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      end_pending_q <= 1'b0;
+    end else if (det_take && det_msg.is_end) begin
+      end_pending_q <= 1'b1;
+    end else if (end_push) begin
+      end_pending_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (det_take && det_msg.is_end) begin
+      end_total_q <= det_msg.total;
+      end_drops_q <= det_msg.drops;
+    end
+  end
+
+  assign end_push = end_pending_q && !req_valid_q && (in_flight_q == '0)
+                 && (bf_used == '0) && (dml_used == '0) && meta_in_ready;
+
+  // Send one meta entry per detection as its readout starts
+  always_comb begin
+    meta_in = '0;
+    if (end_push) begin
+      meta_in.is_end = 1'b1;
+      meta_in.total  = end_total_q;
+      meta_in.drops  = end_drops_q;
+    end else begin
+      meta_in.det        = slot_det_q[read_ptr_q];
+      meta_in.read_error = slot_error_q[read_ptr_q];
+    end
+  end
+
+  assign meta_push = end_push || (issue && (elem_q == '0));
+
+  mrs_fifo #(
+    .WIDTH($bits(mrs_meta_t)),
+    .DEPTH(META_FIFO_DEPTH)
+  ) u_meta_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (meta_push),
+    .in_ready (meta_in_ready),
+    .in_data  (meta_in),
+    .out_valid(meta.valid),
+    .out_ready(meta.ready),
+    .out_data (meta.data),
+    .count    (meta_count)
+  );
+
+  // The element buffers cannot overflow because of the credit, and the meta
+  // buffer is checked through its ready
+  assign unused_fifo_state = ^{bf_in_ready, dml_in_ready, meta_count};
+
+  // Write the channel map and calibration tables
+  assign map_we = tbl.wr && (tbl.id == TBL_CHANNEL_MAP) && (tbl.index < TBL_INDEX_W'(ELEMS));
+  assign map_waddr = (tbl.set ? MAP_ADDR_W'(ELEMS) : '0) + MAP_ADDR_W'(tbl.index);
+  assign cal_we = tbl.wr && (tbl.id == TBL_CALIBRATION) && (tbl.index < TBL_INDEX_W'(N_CH));
+  assign cal_waddr = (tbl.set ? CAL_ADDR_W'(N_CH) : '0) + CAL_ADDR_W'(tbl.index);
+
+endmodule

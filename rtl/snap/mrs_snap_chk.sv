@@ -1,0 +1,126 @@
+// Snapshot fetch checker
+
+module mrs_snap_chk
+  import mrs_pkg::*;
+#(
+  parameter int unsigned SLOTS = 16,
+  parameter int unsigned SLOT_W = 4,
+  parameter int unsigned SLOT_CNT_W = 5,
+  parameter int unsigned BEAT_W = 5,
+  parameter int unsigned ELEM_FIFO_DEPTH = 16,
+  parameter int unsigned ELEM_CNT_W = 5
+) (
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          angle_start,
+  input logic                          angle_aborted,
+  input logic                          det_valid,
+  input logic                          det_ready,
+  input mrs_det_msg_t                  det_msg,
+  input logic                          req_valid,
+  input logic                          req_ready,
+  input mrs_mreq_t                     req,
+  input logic                          data_valid,
+  input logic                          data_last,
+  input logic         [    SLOT_W-1:0] data_tag,
+  input logic         [    BEAT_W-1:0] beat,
+  input logic         [SLOT_CNT_W-1:0] in_flight,
+  input logic         [     SLOTS-1:0] slot_landed,
+  input logic                          free,
+  input logic         [    SLOT_W-1:0] free_slot,
+  input logic                          push,
+  input logic                          bf_in_ready,
+  input logic                          dml_in_ready,
+  input logic         [ELEM_CNT_W-1:0] bf_used,
+  input logic         [ELEM_CNT_W-1:0] dml_used,
+  input logic                          meta_push,
+  input logic                          meta_in_ready,
+  input logic                          end_push,
+  input logic                          end_pending
+);
+
+  logic [    SLOT_W-1:0] req_tag_q;
+  logic [    SLOT_W-1:0] land_tag_q;
+  logic [SLOT_CNT_W-1:0] awaiting_q;
+  logic                  aborted_q;
+
+  // Expected tags of requests and landings, both in list order
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_tag_q  <= '0;
+      land_tag_q <= '0;
+      awaiting_q <= '0;
+    end else begin
+      if (req_valid && req_ready) begin
+        req_tag_q <= req_tag_q + 1'b1;
+      end
+      if (data_valid && data_last) begin
+        land_tag_q <= land_tag_q + 1'b1;
+      end
+      awaiting_q <= awaiting_q + SLOT_CNT_W'(req_valid && req_ready)
+                  - SLOT_CNT_W'(data_valid && data_last);
+    end
+  end
+
+  // An aborted frame's list is only its end marker
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aborted_q <= 1'b0;
+    end else if (angle_start) begin
+      aborted_q <= angle_aborted;
+    end else if (det_valid && det_ready) begin
+      aborted_q <= 1'b0;
+    end
+  end
+
+  a_aborted_list :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_valid && det_ready && aborted_q |-> det_msg.is_end);
+
+  // Reserved slots stay within the landing buffer
+  a_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n) in_flight <= SLOT_CNT_W'(SLOTS));
+
+  // Requests hold until taken and name the next slot in order
+  a_req_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    req_valid && !req_ready |=> req_valid && $stable(
+    req
+  ));
+  a_req_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) req_valid |-> req.tag == req_tag_q);
+
+  // Data arrive only for requested snapshots, in order, 24 beats each
+  a_data_requested :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> awaiting_q != '0);
+  a_data_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> data_tag == land_tag_q);
+  a_data_beats :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    data_valid |-> data_last == (beat == BEAT_W'(SNAP_BEATS - 1)));
+
+  // A slot is released only after it has landed
+  a_free_landed :
+  assert property (@(posedge clk) disable iff (!rst_n) free |-> slot_landed[free_slot]);
+
+  // Element and meta buffers never overflow
+  a_elem_room :
+  assert property (@(posedge clk) disable iff (!rst_n) push |-> bf_in_ready && dml_in_ready);
+  a_elem_credit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bf_used <= ELEM_CNT_W'(ELEM_FIFO_DEPTH) && dml_used <= ELEM_CNT_W'(ELEM_FIFO_DEPTH));
+  a_meta_room :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_push |-> meta_in_ready);
+
+  // The end marker follows every element of the list
+  a_end_last :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_push |-> in_flight == '0 && bf_used == '0 && dml_used == '0);
+
+  // A new angle stage finds the unit empty
+  a_idle_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    angle_start |-> in_flight == '0 && !end_pending && !req_valid && bf_used == '0
+                    && dml_used == '0);
+
+endmodule
