@@ -1,0 +1,3 @@
+rtl/ingest/mrs_ingest_rx_chk.sv
+rtl/ingest/mrs_ingest_cond_chk.sv
+rtl/ingest/mrs_ingest_bind.sv

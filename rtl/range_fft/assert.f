@@ -1,0 +1,3 @@
+rtl/range_fft/mrs_range_fft_chk.sv
+rtl/range_fft/mrs_range_fft_turn_chk.sv
+rtl/range_fft/mrs_range_fft_bind.sv

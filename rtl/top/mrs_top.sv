@@ -184,7 +184,6 @@ module mrs_top
     .s_axis_tuser (s_axis_tuser),
     .s_axis_tlast (s_axis_tlast),
     .cfg          (cfg),
-    .tbl          (tbl),
     .acq          (acq),
     .smp          (smp),
     .evt          (evt)

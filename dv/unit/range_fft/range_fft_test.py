@@ -1,0 +1,342 @@
+#!/usr/bin/env python3
+"""Range FFT unit test: stimulus generation and result checking."""
+
+import argparse
+import json
+import sys
+
+import numpy as np
+
+import range_fft_model as model
+
+N_RX = 16
+
+
+def hann_window():
+    n = np.arange(256)
+    return np.clip(np.round(65536 * 0.5 * (1 - np.cos(2 * np.pi * n / 256))), 0, 65535).astype(int)
+
+
+def line_samples(rng, kind, n_samp, level):
+    """Make one line of integer I and Q samples."""
+    n = np.arange(n_samp)
+    if kind == "tone":
+        freq = rng.uniform(0, 256)
+        phase = rng.uniform(0, 2 * np.pi)
+        x = level * np.exp(1j * (2 * np.pi * freq * n / 256 + phase))
+        x = x + rng.normal(0, 2, n_samp) + 1j * rng.normal(0, 2, n_samp)
+    elif kind == "full":
+        x = rng.choice([-32768, 32767], n_samp) + 1j * rng.choice([-32768, 32767], n_samp)
+    elif kind == "square":
+        sign = np.where((n // 4) % 2 == 0, 1, -1)
+        x = level * sign * (1 + 1j)
+    else:
+        x = rng.normal(0, level, n_samp) + 1j * rng.normal(0, level, n_samp)
+    re = np.clip(np.round(x.real), -32768, 32767).astype(int)
+    im = np.clip(np.round(x.imag), -32768, 32767).astype(int)
+    return re, im
+
+
+class Stimulus:
+    def __init__(self):
+        self.lines = []
+
+    def add(self, text):
+        self.lines.append(text)
+
+
+def generate(cases, path):
+    """Write the stimulus for every scenario of the case file."""
+    stim = Stimulus()
+    slot = 0
+    windows = {0: hann_window(), 1: None}
+    for scenario in cases["scenarios"]:
+        rng = np.random.default_rng(scenario["seed"])
+        knobs = scenario.get("knobs", [0, 100, 100, 0, 0, 4, 4])
+        stim.add("P " + " ".join(str(k) for k in knobs))
+        window_set = scenario.get("window_set", 0)
+        if scenario.get("window") == "random":
+            windows[window_set] = rng.integers(0, 65536, 256)
+        elif scenario.get("window") == "hann" or windows[window_set] is None:
+            windows[window_set] = hann_window()
+        stim.add("W")
+        for index, value in enumerate(windows[window_set]):
+            stim.add(f"T {window_set} {index} {int(value)}")
+        for frame in scenario["frames"]:
+            n_samp = frame["n_samp"]
+            n_range = frame["n_range"]
+            shift = frame["shift"]
+            stim.add(f"C {slot} {n_samp} {n_range} {shift} {window_set}")
+            lines = frame["n_tx"] * frame["n_loop"] * N_RX
+            sent = frame.get("lines", lines)
+            reset_at = frame.get("reset_at")
+            for line in range(sent):
+                if reset_at is not None and line == reset_at:
+                    stim.add("R 5")
+                    break
+                rx = line % N_RX
+                tx = (line // N_RX) % frame["n_tx"]
+                loop = line // (N_RX * frame["n_tx"])
+                kinds = frame.get("kinds", ["noise"])
+                kind = kinds[line % len(kinds)]
+                levels = frame.get("levels", [3000])
+                level = levels[line % len(levels)]
+                re, im = line_samples(rng, kind, n_samp, level)
+                stim.add(f"L {rx} {tx} {loop} {slot} {n_samp}")
+                for i, q in zip(re, im):
+                    stim.add(f"{i} {q}")
+            if reset_at is None:
+                stim.add(f"E {slot} {1 if sent < lines else 0}")
+            slot ^= 1
+    with open(path, "w") as handle:
+        handle.write("\n".join(stim.lines) + "\n")
+
+
+def parse_stimulus(path):
+    """Rebuild frames, lines and table contents from the stimulus."""
+    with open(path) as handle:
+        tokens = handle.read().split()
+    pos = 0
+    tables = {0: np.zeros(256, dtype=int), 1: np.zeros(256, dtype=int)}
+    config = {}
+    segments = [[]]
+    open_frame = {}
+    while pos < len(tokens):
+        kind = tokens[pos]
+        pos += 1
+        if kind == "P":
+            pos += 7
+        elif kind == "W":
+            pass
+        elif kind == "T":
+            table_set, index, value = (int(t) for t in tokens[pos : pos + 3])
+            tables[table_set][index] = value
+            pos += 3
+        elif kind == "C":
+            slot, n_samp, n_range, shift, table_set = (int(t) for t in tokens[pos : pos + 5])
+            pos += 5
+            config[slot] = dict(n_samp=n_samp, n_range=n_range, shift=shift,
+                                window=tables[table_set].copy())
+            open_frame[slot] = dict(slot=slot, lines=[], aborted=None, **config[slot])
+            segments[-1].append(open_frame[slot])
+        elif kind == "L":
+            rx, tx, loop, slot, count = (int(t) for t in tokens[pos : pos + 5])
+            pos += 5
+            values = np.array(tokens[pos : pos + 2 * count], dtype=int)
+            pos += 2 * count
+            open_frame[slot]["lines"].append(dict(rx=rx, tx=tx, loop=loop,
+                                                  re=values[0::2], im=values[1::2]))
+        elif kind == "E":
+            slot, aborted = int(tokens[pos]), int(tokens[pos + 1])
+            pos += 2
+            open_frame[slot]["aborted"] = aborted
+        elif kind == "R":
+            pos += 1
+            segments.append([])
+        else:
+            raise ValueError(f"bad record {kind}")
+    return segments
+
+
+def parse_dump(path):
+    segments = [dict(units=[], overflow=[], write_errors=[], done=[])]
+    finished = False
+    with open(path) as handle:
+        for row in handle:
+            fields = row.split()
+            if not fields:
+                continue
+            if fields[0] == "U":
+                slot, block, tx, loop, err = (int(f) for f in fields[1:6])
+                beats = [int(f, 16) for f in fields[6:10]]
+                segments[-1]["units"].append(dict(slot=slot, block=block, tx=tx, loop=loop,
+                                                  err=err, beats=beats))
+            elif fields[0] == "O":
+                segments[-1]["overflow"].append(int(fields[1]))
+            elif fields[0] == "F":
+                segments[-1]["write_errors"].append(int(fields[1]))
+            elif fields[0] == "D":
+                segments[-1]["done"].append((int(fields[1]), int(fields[2])))
+            elif fields[0] == "X":
+                segments.append(dict(units=[], overflow=[], write_errors=[], done=[]))
+            elif fields[0] == "Q":
+                finished = True
+    return segments, finished
+
+
+def to_signed16(value):
+    return value - 65536 if value >= 32768 else value
+
+
+def unit_samples(unit):
+    """Return {(x, r): (i, q)} for one 128-byte unit."""
+    samples = {}
+    for beat_index, beat in enumerate(unit["beats"]):
+        for s in range(8):
+            word = (beat >> (32 * s)) & 0xFFFFFFFF
+            x = 4 * beat_index + s // 2
+            r = 2 * unit["block"] + s % 2
+            samples[(x, r)] = (to_signed16(word & 0xFFFF), to_signed16(word >> 16))
+    return samples
+
+
+class Checker:
+    def __init__(self):
+        self.failures = 0
+        self.max_error = 0.0
+        self.max_ratio = 0.0
+        self.error_energy = 0.0
+        self.signal_energy = 0.0
+        self.bins = 0
+        self.tone_sqnr = []
+        self.sat_lines = 0
+        self.lines = 0
+        self.by_shift = {}
+
+    def fail(self, text):
+        self.failures += 1
+        if self.failures <= 20:
+            print("FAIL", text)
+
+    def expected(self, frames):
+        """Units, saturation events and done markers that the frames must give."""
+        units = []
+        overflow = []
+        done = []
+        for frame in frames:
+            results = []
+            for line in frame["lines"]:
+                x_re, x_im, sat = model.range_fft_line((line["re"], line["im"]), frame["window"],
+                                                       frame["shift"], frame["n_range"])
+                results.append((line, x_re, x_im))
+                self.lines += 1
+                if sat:
+                    overflow.append(frame["slot"])
+                    self.sat_lines += 1
+                else:
+                    self.compare_reference(frame, line, x_re, x_im)
+            for start in range(0, len(results) - N_RX + 1, N_RX):
+                chirp = results[start : start + N_RX]
+                first = chirp[0][0]
+                for b in range(frame["n_range"] // 2):
+                    samples = {}
+                    for x, (line, x_re, x_im) in enumerate(chirp):
+                        for r in (2 * b, 2 * b + 1):
+                            samples[(x, r)] = (int(x_re[r]), int(x_im[r]))
+                    units.append(dict(slot=frame["slot"], block=b, tx=first["tx"],
+                                      loop=first["loop"], samples=samples))
+            if frame["aborted"] is not None:
+                done.append((frame["slot"], frame["aborted"]))
+        return units, overflow, done
+
+    def compare_reference(self, frame, line, x_re, x_im):
+        """Check one unsaturated line against double precision."""
+        reference = model.reference_line((line["re"], line["im"]), frame["window"],
+                                         frame["shift"], frame["n_range"])
+        peak = np.max(np.abs(np.asarray(line["re"]) + 1j * np.asarray(line["im"]))) \
+            * np.max(frame["window"]) / 65536.0
+        bound = model.error_bound(frame["shift"], peak)
+        error = np.abs((x_re + 1j * x_im) - reference)
+        worst = float(np.max(error))
+        self.max_error = max(self.max_error, worst)
+        self.max_ratio = max(self.max_ratio, worst / bound)
+        if worst > bound:
+            self.fail(f"error {worst:.3f} above bound {bound:.3f}")
+        self.error_energy += float(np.sum(error**2))
+        self.signal_energy += float(np.sum(np.abs(reference) ** 2))
+        self.bins += len(error)
+        signal = float(np.sum(np.abs(reference) ** 2))
+        entry = self.by_shift.setdefault(frame["shift"], [0.0, 0.0, 0, 0.0])
+        entry[0] += signal
+        entry[1] += float(np.sum(error**2))
+        entry[2] += 1
+        entry[3] = max(entry[3], worst)
+        if np.max(np.abs(reference)) > 16000:
+            self.tone_sqnr.append((frame["shift"],
+                                   10 * np.log10(signal / max(float(np.sum(error**2)), 1e-30))))
+
+    def check_segment(self, index, frames, dump, last):
+        units, overflow, done = self.expected(frames)
+        got = dump["units"]
+        label = f"segment {index}"
+        if last and len(got) != len(units):
+            self.fail(f"{label}: {len(got)} units written, {len(units)} expected")
+        if len(got) > len(units):
+            self.fail(f"{label}: more units than expected")
+        for k, (have, want) in enumerate(zip(got, units)):
+            if (have["slot"], have["block"], have["tx"], have["loop"]) != \
+               (want["slot"], want["block"], want["tx"], want["loop"]):
+                self.fail(f"{label} unit {k}: header {have['slot'], have['block'], have['tx'], have['loop']}"
+                          f" expected {want['slot'], want['block'], want['tx'], want['loop']}")
+                continue
+            samples = unit_samples(have)
+            for key, value in want["samples"].items():
+                if samples[key] != value:
+                    self.fail(f"{label} unit {k} sample {key}: {samples[key]} expected {value}")
+                    break
+        if last and dump["overflow"] != overflow:
+            self.fail(f"{label}: saturation events {len(dump['overflow'])}, expected {len(overflow)}")
+        elif dump["overflow"] != overflow[: len(dump["overflow"])]:
+            self.fail(f"{label}: saturation events out of order")
+        errors = [u["slot"] for u in got if u["err"]]
+        if not last:
+            errors = errors[: len(dump["write_errors"])]
+        if dump["write_errors"] != errors:
+            self.fail(f"{label}: write error events {dump['write_errors']} expected {errors}")
+        if last and dump["done"] != done:
+            self.fail(f"{label}: done {dump['done']} expected {done}")
+        elif dump["done"] != done[: len(dump["done"])]:
+            self.fail(f"{label}: done out of order")
+        print(f"{label}: {len(frames)} frames, {len(got)} units, {len(dump['overflow'])} saturation events,"
+              f" {len(dump['write_errors'])} write errors, {len(dump['done'])} frames done")
+
+
+def check(stim_path, dump_path):
+    frames = parse_stimulus(stim_path)
+    dump, finished = parse_dump(dump_path)
+    checker = Checker()
+    if not finished:
+        checker.fail("simulation did not finish")
+    if len(dump) != len(frames):
+        checker.fail(f"{len(dump)} dump segments, {len(frames)} stimulus segments")
+    for index, (segment, result) in enumerate(zip(frames, dump)):
+        checker.check_segment(index, segment, result, index == len(frames) - 1)
+    sqnr = 10 * np.log10(checker.signal_energy / max(checker.error_energy, 1e-30))
+    rms = np.sqrt(checker.error_energy / max(checker.bins, 1))
+    print(f"lines {checker.lines}, saturated {checker.sat_lines}")
+    print(f"error against double precision: max {checker.max_error:.3f} LSB,"
+          f" rms {rms:.3f} LSB, worst fraction of bound {checker.max_ratio:.3f}, overall SQNR {sqnr:.2f} dB")
+    for shift, (signal, noise, count, worst) in sorted(checker.by_shift.items()):
+        print(f"  RANGE_SHIFT 0x{shift:02X}: {count} unsaturated lines, SQNR {10 * np.log10(signal / max(noise, 1e-30)):.2f} dB,"
+              f" max error {worst:.3f} LSB")
+    for shift in sorted({entry[0] for entry in checker.tone_sqnr}):
+        values = [value for key, value in checker.tone_sqnr if key == shift]
+        print(f"  lines peaking above half scale, RANGE_SHIFT 0x{shift:02X}: line SQNR min {min(values):.2f} dB,"
+              f" mean {np.mean(values):.2f} dB over {len(values)} lines")
+    if checker.failures:
+        print(f"range_fft check: {checker.failures} failures")
+        return 1
+    print("range_fft check: passed")
+    return 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="command", required=True)
+    gen = sub.add_parser("gen")
+    gen.add_argument("cases")
+    gen.add_argument("stim")
+    chk = sub.add_parser("check")
+    chk.add_argument("stim")
+    chk.add_argument("dump")
+    args = parser.parse_args()
+    if args.command == "gen":
+        with open(args.cases) as handle:
+            generate(json.load(handle), args.stim)
+        print(f"stimulus written to {args.stim}")
+        return 0
+    return check(args.stim, args.dump)
+
+
+if __name__ == "__main__":
+    sys.exit(main())

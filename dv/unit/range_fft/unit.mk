@@ -1,0 +1,26 @@
+# Range FFT unit test
+
+UNIT_TESTS += test-range_fft
+
+RANGE_FFT_BUILD := $(BUILD)/range_fft
+RANGE_FFT_DIR   := dv/unit/range_fft
+RANGE_FFT_FILES := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common/*.sv) \
+                   $(shell cat rtl/range_fft/range_fft.f) \
+                   rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
+                   $(shell cat rtl/range_fft/assert.f) \
+                   $(RANGE_FFT_DIR)/tb_range_fft.sv
+
+.PHONY: test-range_fft
+
+test-range_fft:
+	@echo "== test-range_fft: stimulus"
+	@mkdir -p $(RANGE_FFT_BUILD)
+	$(PYTHON) $(RANGE_FFT_DIR)/range_fft_test.py gen dv/tests/cases/range_fft.json $(RANGE_FFT_BUILD)/stim.txt
+	@echo "== test-range_fft: build"
+	$(VERILATOR) $(VL_SIM) --top-module tb_range_fft -Mdir $(RANGE_FFT_BUILD)/obj -o tb_range_fft \
+	  $(RANGE_FFT_FILES) > $(RANGE_FFT_BUILD)/build.log 2>&1 || (cat $(RANGE_FFT_BUILD)/build.log; exit 1)
+	@echo "== test-range_fft: run"
+	$(RANGE_FFT_BUILD)/obj/tb_range_fft $(VL_RUN) +stim=$(RANGE_FFT_BUILD)/stim.txt \
+	  +out=$(RANGE_FFT_BUILD)/dump.txt +seed=$(SEED)
+	@echo "== test-range_fft: check"
+	$(PYTHON) $(RANGE_FFT_DIR)/range_fft_test.py check $(RANGE_FFT_BUILD)/stim.txt $(RANGE_FFT_BUILD)/dump.txt
