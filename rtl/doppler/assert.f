@@ -1,0 +1,2 @@
+rtl/doppler/mrs_doppler_chk.sv
+rtl/doppler/mrs_doppler_bind.sv

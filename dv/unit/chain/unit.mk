@@ -1,0 +1,21 @@
+# Range-Doppler chain SQNR measurement
+
+CHAIN_BUILD := $(BUILD)/chain
+CHAIN_SIM   := $(CHAIN_BUILD)/Vtb_chain
+CHAIN_SRC   := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common/*.sv) \
+               $(shell cat rtl/range_fft/range_fft.f) $(shell cat rtl/doppler/doppler.f) \
+               rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
+               $(shell cat rtl/range_fft/assert.f) $(shell cat rtl/doppler/assert.f) \
+               dv/unit/chain/tb_chain.sv
+
+.PHONY: sqnr
+
+$(CHAIN_SIM): $(CHAIN_SRC)
+	@echo "== chain: build testbench"
+	@mkdir -p $(CHAIN_BUILD)
+	$(VERILATOR) $(VL_SIM) --top-module tb_chain -Mdir $(CHAIN_BUILD)/obj -o ../Vtb_chain \
+	  $(CHAIN_SRC)
+
+sqnr: $(CHAIN_SIM)
+	@echo "== chain: SQNR of a full-scale tone"
+	$(PYTHON) dv/unit/chain/sqnr.py --sim $(CHAIN_SIM) --work $(CHAIN_BUILD)/run --run-args "$(VL_RUN)"

@@ -1,0 +1,382 @@
+#!/usr/bin/env python3
+"""Doppler unit test"""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import doppler_model as model  # noqa: E402
+
+N_TX_MAX = 12
+TILE_BEATS = 512
+
+
+def hann(points):
+    n = np.arange(points)
+    return np.minimum(65535, np.floor(65536 * 0.5 * (1 - np.cos(2 * np.pi * n / points)) + 0.5)).astype(np.int64)
+
+
+def tables(rng):
+    """Window and phase-step words of both sets."""
+    windows = [hann(128), rng.integers(0, 65536, 128)]
+    steps = [np.array([model.half_up(2 ** 24 * t / (12 * 128)) for t in range(12)]),
+             rng.integers(0, 1 << 24, 12)]
+    return windows, steps
+
+
+def write_tables(path, windows, steps):
+    with open(path, "w", encoding="ascii") as handle:
+        for table_set in range(2):
+            for index, value in enumerate(windows[table_set]):
+                handle.write(f"1 {table_set} {index} {int(value):x}\n")
+            for index, value in enumerate(steps[table_set]):
+                handle.write(f"2 {table_set} {index} {int(value):x}\n")
+
+
+def make_cube(rng, blocks, kind, amplitude):
+    shape = (blocks, N_TX_MAX, 128, 16, 2)
+    if kind == "noise":
+        re = rng.integers(-amplitude, amplitude + 1, shape)
+        im = rng.integers(-amplitude, amplitude + 1, shape)
+    else:
+        loops = np.arange(128)[None, None, :, None, None]
+        freq = rng.uniform(0, 1, shape[:2] + (1,) + shape[3:])
+        phase = rng.uniform(0, 2 * np.pi, shape[:2] + (1,) + shape[3:])
+        level = amplitude * rng.uniform(0.2, 1.0, shape[:2] + (1,) + shape[3:])
+        value = level * np.exp(1j * (2 * np.pi * freq * loops + phase))
+        value += rng.normal(0, 2, shape) + 1j * rng.normal(0, 2, shape)
+        re = np.clip(np.round(value.real), -32768, 32767)
+        im = np.clip(np.round(value.imag), -32768, 32767)
+    return np.stack([re, im], axis=-1).astype(np.int64)
+
+
+def write_cube(path, cube):
+    """One 256-bit beat per line: tile (block, slot), loop l, receivers 4k to 4k + 3."""
+    blocks = cube.shape[0]
+    words = (cube[..., 1] & 0xFFFF) << 16 | (cube[..., 0] & 0xFFFF)
+    words = words.reshape(blocks * N_TX_MAX * 128 * 4, 8)
+    with open(path, "w", encoding="ascii") as handle:
+        for row in words:
+            handle.write("".join(f"{int(word):08x}" for word in row[::-1]) + "\n")
+
+
+def parse_unit(hex_beats):
+    samples = np.zeros((32, 2), dtype=np.int64)
+    for beat, text in enumerate(hex_beats):
+        value = int(text, 16)
+        for lane in range(8):
+            word = (value >> (32 * lane)) & 0xFFFFFFFF
+            re = word & 0xFFFF
+            im = word >> 16
+            samples[8 * beat + lane] = [re - 65536 if re >= 32768 else re,
+                                        im - 65536 if im >= 32768 else im]
+    return samples
+
+
+def parse_output(path):
+    frames = {}
+    failures = []
+    if not os.path.exists(path):
+        return frames, ["FAIL no output from the testbench"]
+    with open(path, encoding="ascii") as handle:
+        for line in handle:
+            fields = line.split()
+            if not fields:
+                continue
+            if fields[0] == "FAIL":
+                failures.append(line.strip())
+                continue
+            if fields[0] == "END":
+                continue
+            frame = frames.setdefault(int(fields[1]), {"units": {}, "nci": {}, "events": {},
+                                                       "dup_units": 0, "dup_nci": 0})
+            if fields[0] == "DC":
+                key = (int(fields[2]), int(fields[3]), int(fields[4]))
+                if key in frame["units"]:
+                    frame["dup_units"] += 1
+                frame["units"][key] = parse_unit(fields[5:9])
+            elif fields[0] == "NCI":
+                address = int(fields[2])
+                if address in frame["nci"]:
+                    frame["dup_nci"] += 1
+                frame["nci"][address] = int(fields[3])
+            elif fields[0] == "EV":
+                frame["events"][fields[2]] = frame["events"].get(fields[2], 0) + 1
+            elif fields[0] == "DONE":
+                frame["done"] = [int(value) for value in fields[2:5]]
+            elif fields[0] == "RESET":
+                frame["reset"] = True
+    return frames, failures
+
+
+def twiddle_error():
+    k = np.arange(128)
+    exact = np.exp(-2j * np.pi * k / 128)
+    return np.abs((model.TWIDDLE[:, 0] + 1j * model.TWIDDLE[:, 1]) / 65536 - exact).max()
+
+
+def accuracy_bound(x, w, shift, step, reference):
+    """Per-sample bound on |cube - double| for one slot's transforms, from the L2 growth of
+    the rounding errors through the flow graph (L-infinity is at most L2).
+    x: (128, T) complex input, reference: (128, T) exact outputs before phase rotation."""
+    signal = np.sqrt((np.abs(x * (w[:, None] / 65536)) ** 2).sum(axis=0))
+    round_l2 = np.sqrt(128) * np.sqrt(2) * 2.0 ** -5
+    twiddle = twiddle_error()
+    error = np.full(signal.shape, round_l2)
+    for stage in range(7):
+        halve = (shift >> stage) & 1
+        gain = np.sqrt(0.5) if halve else np.sqrt(2)
+        error = error * gain + (round_l2 if halve else 0)
+        signal = signal * gain
+        if stage in (1, 3, 5):
+            error = error * (1 + twiddle) + (signal + error) * twiddle + round_l2
+    d_s = model.signed_bin(np.arange(128))
+    theta = (d_s * int(step)) % (1 << 24)
+    er, ei = model.rotation(theta)
+    rot_error = np.abs((er + 1j * ei) / 65536 - np.exp(-2j * np.pi * theta / 2 ** 24)).max()
+    return error[None, :] * (1 + rot_error) + (np.abs(reference) + error[None, :]) * rot_error + 0.5 * np.sqrt(2)
+
+
+def check_double(spec, cube, rc, windows, steps, got_units, stats):
+    """Compare the cube with double precision within the derived bound."""
+    n_tx, n_loop, n_range = spec["n_tx"], spec["n_loop"], spec["n_range"]
+    shift, table_set = spec["shift"], spec["set"]
+    w = windows[table_set].astype(float)
+    scale = 2.0 ** -bin(shift).count("1")
+    errors = []
+    worst = 0.0
+    for block in range(n_range // 2):
+        for t in range(n_tx):
+            x = rc[block, t, ..., 0] + 1j * rc[block, t, ..., 1]
+            x = x.astype(complex)
+            x[n_loop:] = 0
+            if (block, t) in spec["error_tiles"]:
+                x[:] = 0
+            x = x.reshape(128, -1)
+            exact = np.fft.fft(x * (w[:, None] / 65536), axis=0) * scale
+            d_s = model.signed_bin(np.arange(128))
+            rotated = exact * np.exp(-2j * np.pi * d_s * int(steps[table_set][t]) / 2 ** 24)[:, None]
+            bound = accuracy_bound(x, w, shift, steps[table_set][t], exact)
+            got = np.zeros((128, 32), dtype=complex)
+            for bin_index in range(2):
+                r = 2 * block + bin_index
+                for d in range(128):
+                    unit = got_units.get((r, d, t // 2))
+                    if unit is None:
+                        continue
+                    lanes = unit[16 * (t % 2):16 * (t % 2) + 16]
+                    got[d, bin_index::2] = lanes[:, 0] + 1j * lanes[:, 1]
+            difference = np.abs(got - rotated)
+            errors.append(difference.ravel())
+            worst = max(worst, float((difference / bound).max()))
+    errors = np.concatenate(errors)
+    stats["rms"] = float(np.sqrt((errors ** 2).mean()))
+    stats["max"] = float(errors.max())
+    stats["worst_vs_bound"] = worst
+    return worst <= 1.0
+
+
+def check_frame(index, spec, got, rc, windows, steps):
+    problems = []
+    if "done" not in got:
+        return ["no done"], {}
+    if spec["aborted"]:
+        if got["units"] or got["nci"]:
+            problems.append("aborted frame wrote memory or the map")
+        return problems, {}
+    n_tx, n_loop, n_range = spec["n_tx"], spec["n_loop"], spec["n_range"]
+    groups = (n_tx + 1) // 2
+    tiles = (n_range // 2) * n_tx
+    if not spec.get("check", True):
+        units = len(got["units"])
+        if units != n_range * 128 * groups or got["done"][1] != tiles:
+            return [f"{units} units and {got['done'][1]} tiles written"], {}
+        return [], {}
+    cube, nci, events = model.frame(rc, n_tx, n_loop, n_range, spec["shift"],
+                                    windows[spec["set"]], steps[spec["set"]],
+                                    set(spec["error_tiles"]))
+    expected_units = {(r, d, g) for r in range(n_range) for d in range(128) for g in range(groups)}
+    if set(got["units"]) != expected_units:
+        problems.append(f"unit set differs: {len(set(got['units']) - expected_units)} extra, "
+                        f"{len(expected_units - set(got['units']))} missing")
+    if got["dup_units"]:
+        problems.append(f"{got['dup_units']} units written twice")
+    mismatches = 0
+    for (r, d, g), samples in got["units"].items():
+        if (r, d, g) not in expected_units:
+            continue
+        expected = cube[r, d, 32 * g:32 * g + 32]
+        if not np.array_equal(samples, expected):
+            if mismatches < 3:
+                lane = int(np.nonzero((samples != expected).any(axis=1))[0][0])
+                problems.append(f"unit r={r} d={d} g={g} channel {32 * g + lane}: "
+                                f"got {samples[lane].tolist()} expected {expected[lane].tolist()}")
+            mismatches += 1
+    if mismatches:
+        problems.append(f"{mismatches} units differ from the model")
+    if got["nci"] != nci:
+        wrong = [a for a in nci if got["nci"].get(a) != nci[a]]
+        extra = [a for a in got["nci"] if a not in nci]
+        problems.append(f"map differs at {len(wrong)} entries, {len(extra)} extra"
+                        + (f", first {wrong[0]}: got {got['nci'].get(wrong[0])} expected {nci[wrong[0]]}"
+                           if wrong else ""))
+    if got["dup_nci"]:
+        problems.append(f"{got['dup_nci']} map entries written twice")
+    expected_events = {"OVF": events, "TRE": len(spec["error_tiles"]),
+                       "DWE": len(set(spec["error_cells"]))}
+    for kind, count in expected_events.items():
+        if got["events"].get(kind, 0) != count:
+            problems.append(f"{kind} events: got {got['events'].get(kind, 0)} expected {count}")
+    tiles = (n_range // 2) * n_tx
+    if got["done"][1] != tiles:
+        problems.append(f"read {got['done'][1]} tiles, expected {tiles}")
+    stats = {"events": events}
+    if spec.get("accuracy", True) and events == 0:
+        if not check_double(spec, cube, rc, windows, steps, got["units"], stats):
+            problems.append(f"error beyond the double-precision bound ({stats['worst_vs_bound']:.2f} of it)")
+    return problems, stats
+
+
+def build_frames(rng, scenario):
+    specs = []
+    for entry in scenario["frames"]:
+        spec = {"aborted": False, "reset_at": 0, "shift": 0x7F, "set": 0, "kind": "noise",
+                "amplitude": 8000, "tile_errors": 0, "write_errors": 0}
+        spec.update(entry)
+        blocks = spec["n_range"] // 2
+        spec["error_tiles"] = []
+        spec["error_beats"] = []
+        if spec["tile_errors"]:
+            choices = rng.choice(blocks * spec["n_tx"], size=spec["tile_errors"], replace=False)
+            for choice in choices:
+                block, tx = divmod(int(choice), spec["n_tx"])
+                spec["error_tiles"].append((block, tx))
+                spec["error_beats"].append((block, tx, int(rng.integers(0, TILE_BEATS))))
+        spec["error_cells"] = []
+        groups = (spec["n_tx"] + 1) // 2
+        for _ in range(spec["write_errors"]):
+            spec["error_cells"].append((int(rng.integers(0, spec["n_range"])), int(rng.integers(0, 128)),
+                                        int(rng.integers(0, groups))))
+        specs.append(spec)
+    return specs
+
+
+def run_scenario(args, scenario, seed):
+    name = scenario["name"]
+    work = os.path.join(args.work, name)
+    os.makedirs(work, exist_ok=True)
+    rng = np.random.default_rng(seed)
+    windows, steps = tables(rng)
+    write_tables(os.path.join(work, "tables.txt"), windows, steps)
+    specs = build_frames(rng, scenario)
+    cubes = []
+    with open(os.path.join(work, "frames.txt"), "w", encoding="ascii") as handle:
+        for index, spec in enumerate(specs):
+            blocks = spec["n_range"] // 2
+            cube = make_cube(rng, blocks, spec["kind"], spec["amplitude"])
+            cubes.append(cube)
+            rc_name = f"rc{index}.hex"
+            write_cube(os.path.join(work, rc_name), cube)
+            for block, tx, beat in spec["error_beats"]:
+                handle.write(f"TE {block} {tx} {beat}\n")
+            for r, d, g in spec["error_cells"]:
+                handle.write(f"WE {r} {d} {g}\n")
+            handle.write(f"F {spec['slot']} {int(spec['aborted'])} {spec['n_tx']} {spec['n_loop']} "
+                         f"{spec['n_range']} {spec['shift']} {spec['set']} {spec['reset_at']} {rc_name}\n")
+    knobs = [f"+{key}={value}" for key, value in scenario.get("knobs", {}).items()]
+    command = [args.sim, f"+dir={work}"] + knobs + args.run_args.split()
+    if scenario.get("shared_bw"):
+        command.append("+shared_bw")
+    print(f"test_doppler: scenario {name}: {len(specs)} frames, seed {seed}", flush=True)
+    started = time.time()
+    result = subprocess.run(command, cwd=work, capture_output=True, text=True, check=False)
+    with open(os.path.join(work, "sim.log"), "w", encoding="ascii") as handle:
+        handle.write(result.stdout + result.stderr)
+    print(f"test_doppler: scenario {name}: simulation took {time.time() - started:.1f} s, "
+          f"exit {result.returncode}", flush=True)
+    failed = result.returncode != 0
+    if failed:
+        tail = (result.stdout + result.stderr).strip().splitlines()[-15:]
+        print("\n".join("    " + line for line in tail))
+    frames, tb_failures = parse_output(os.path.join(work, "out.txt"))
+    for line in tb_failures:
+        print(f"test_doppler: scenario {name}: testbench {line}")
+        failed = True
+    rates = []
+    for index, spec in enumerate(specs):
+        got = frames.get(index, {"units": {}, "nci": {}, "events": {}, "dup_units": 0, "dup_nci": 0})
+        label = f"scenario {name} frame {index} (n_tx {spec['n_tx']}, n_loop {spec['n_loop']}, n_range {spec['n_range']})"
+        if spec["reset_at"]:
+            print(f"test_doppler: {label}: reset mid-frame, not checked")
+            continue
+        problems, stats = check_frame(index, spec, got, cubes[index], windows, steps)
+        if problems:
+            failed = True
+            for problem in problems:
+                print(f"test_doppler: {label}: FAIL {problem}")
+        else:
+            detail = ""
+            if "rms" in stats:
+                detail = (f", error rms {stats['rms']:.3f} max {stats['max']:.3f} LSB "
+                          f"({stats['worst_vs_bound']:.2f} of bound)")
+            elif stats.get("events"):
+                detail = f", {stats['events']} saturated transforms"
+            print(f"test_doppler: {label}: pass{detail}")
+        if "done" in got and not spec["aborted"]:
+            tiles = (spec["n_range"] // 2) * spec["n_tx"]
+            rates.append((got["done"][0], tiles))
+    return failed, rates
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--sim", required=True)
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--cases")
+    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--run-args", default="")
+    parser.add_argument("--rate", action="store_true")
+    parser.add_argument("--only")
+    parser.add_argument("--rate-range", type=int, default=256)
+    args = parser.parse_args()
+    args.sim = os.path.abspath(args.sim)
+    args.work = os.path.abspath(args.work)
+    os.makedirs(args.work, exist_ok=True)
+
+    if args.rate:
+        scenarios = [{
+            "name": "rate",
+            "shared_bw": True,
+            "knobs": {"lat_min": 80, "lat_max": 120, "tile_ready": 100, "dc_req_ready": 100,
+                      "rsp_lat_min": 80, "rsp_lat_max": 120},
+            "frames": [{"slot": 0, "n_tx": 12, "n_loop": 128, "n_range": args.rate_range,
+                        "shift": 0x7F, "set": 0, "kind": "tone", "amplitude": 12000,
+                        "check": False}],
+        }]
+    else:
+        with open(args.cases, encoding="ascii") as handle:
+            scenarios = json.load(handle)["scenarios"]
+    failed = False
+    passed = 0
+    for number, scenario in enumerate(scenarios):
+        if args.only and scenario["name"] != args.only:
+            continue
+        scenario_failed, rates = run_scenario(args, scenario, args.seed * 1000 + number)
+        failed |= scenario_failed
+        passed += 0 if scenario_failed else 1
+        if args.rate:
+            for cycles, tiles in rates:
+                print(f"test_doppler: {tiles} tiles in {cycles} cycles, "
+                      f"{cycles / tiles:.1f} cycles per tile (target 1024)")
+    print(f"{passed} passed, {len(scenarios) - passed if not args.only else int(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,378 @@
+// Doppler FFT, TDM phase correction, Doppler-cube writes and NCI
+
+module mrs_doppler
+  import mrs_pkg::*;
+  import mrs_doppler_pkg::*;
+(
+  input logic              clk,
+  input logic              rst_n,
+        mrs_cfg_if.unit    cfg,
+        mrs_tbl_if.unit    tbl,
+        mrs_stage_if.unit  stage,
+        mrs_rd_if.client   tile_rd,
+        mrs_wr_if.client   dc_wr,
+        mrs_nci_if.doppler nci,
+        mrs_evt_if.doppler evt
+);
+
+  localparam int unsigned EARLY = 9;
+  localparam int unsigned CREDIT_W = 2;
+  localparam int unsigned PENDING_W = 3;
+
+  typedef enum logic [1:0] {
+    FRAME_IDLE,
+    FRAME_RUN,
+    FRAME_DONE
+  } frame_state_e;
+
+  frame_state_e                   frame_state;
+  logic                           frame_slot;
+  logic                           start_work;
+  logic                           run;
+  logic         [BLOCK_CNT_W-1:0] blocks;
+  logic         [     PAIR_W-1:0] pairs;
+  logic                           odd_tx;
+  logic         [            7:0] n_loop;
+  logic         [ FFT_STAGES-1:0] shift;
+  logic                           table_set;
+  logic                           unused_room;
+
+  logic         [TILE_SLOT_W-1:0] tile_space;
+  logic         [TILE_SLOT_W-1:0] tile_credit;
+  logic         [   CREDIT_W-1:0] out_space;
+  logic         [   CREDIT_W-1:0] out_credit;
+
+  logic         [            1:0] tile_reserve;
+  logic         [            1:0] tile_loaded;
+  logic         [ TILE_SLOTS-1:0] tile_zero;
+  logic                           read_error;
+  logic                           tile_wr_valid;
+  logic         [  TILE_ID_W-1:0] tile_wr_slot;
+  logic         [     LOOP_W-1:0] tile_wr_loop;
+  logic         [            1:0] tile_wr_group;
+  logic         [ AXI_DATA_W-1:0] tile_wr_data;
+
+  logic                           feed_pass_start;
+  logic                           feed_tile_take;
+  logic                           feed_tile_release;
+  logic                           tile_rd_en;
+  logic         [  TILE_ID_W-1:0] tile_rd_slot;
+  logic         [      TAU_W-1:0] tile_rd_tau;
+  logic         [       RX_W-1:0] tile_rd_receiver;
+  logic         [TILE_WORD_W-1:0] tile_rd_word      [    RAILS];
+  logic                           window_en;
+  logic         [      TAU_W-1:0] window_tau;
+  logic         [   WINDOW_W-1:0] window            [    RAILS];
+  logic                           step_en;
+  logic         [       TX_W-1:0] step_slot;
+  logic         [    PHASE_W-1:0] step;
+  logic                           desc_push;
+  mrs_xform_t                     desc;
+  logic                           desc_room;
+  logic                           fft_in_valid;
+  logic         [      TAU_W-1:0] fft_in_tau;
+  mrs_dlane_t                     fft_in_data;
+
+  logic                           fft_early_valid;
+  logic                           fft_out_valid;
+  logic         [      TAU_W-1:0] fft_out_tau;
+  mrs_dlane_t                     fft_out_data;
+
+  logic                           out_wr_valid;
+  logic                           out_wr_half;
+  logic         [  PAIR_CH_W-1:0] out_wr_channel;
+  logic         [      TAU_W-1:0] out_wr_tau;
+  mrs_cplx16_t                    out_wr_data       [    LANES] [RAILS];
+  logic                           post_pass_done;
+  logic         [      LANES-1:0] overflow;
+
+  logic                           drain_pass_start;
+  logic                           drain_pass_done;
+  logic                           drain_finished;
+  logic                           drain_idle;
+  logic                           out_rd_en;
+  logic                           out_rd_half;
+  logic         [     CELL_W-1:0] out_rd_cell;
+  logic         [            1:0] out_rd_group;
+  mrs_cplx16_t                    out_rd_data       [OUT_BANKS];
+  logic                           beat_valid;
+  mrs_cplx16_t                    beat_data         [OUT_BANKS];
+  logic         [    RANGE_W-1:0] beat_range;
+  logic         [  DOPPLER_W-1:0] beat_doppler;
+  logic                           beat_cell_last;
+  logic                           beat_first_pair;
+  logic                           beat_last_pair;
+  logic                           write_error;
+  logic                           nci_busy;
+
+  logic         [  PENDING_W-1:0] overflow_pending;
+  logic                           overflow_pulse;
+
+  // Frame start, done and the frame's settings
+  assign start_work = stage.start && !stage.aborted;
+  assign run        = (frame_state == FRAME_RUN);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_state <= FRAME_IDLE;
+      stage.done  <= 1'b0;
+    end else begin
+      stage.done <= 1'b0;
+      unique case (frame_state)
+        FRAME_IDLE: begin
+          if (stage.start) begin
+            if (stage.aborted) begin
+              stage.done <= 1'b1;
+            end else begin
+              frame_state <= FRAME_RUN;
+            end
+          end
+        end
+        FRAME_RUN: begin
+          if (drain_finished && drain_idle && !nci_busy && (overflow_pending == '0)) begin
+            frame_state <= FRAME_DONE;
+          end
+        end
+        default: begin
+          stage.done  <= 1'b1;
+          frame_state <= FRAME_IDLE;
+        end
+      endcase
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_slot <= 1'b0;
+      blocks     <= '0;
+      pairs      <= '0;
+      odd_tx     <= 1'b0;
+      n_loop     <= '0;
+      shift      <= '0;
+      table_set  <= 1'b0;
+    end else if (start_work && (frame_state == FRAME_IDLE)) begin
+      frame_slot <= stage.slot;
+      blocks     <= BLOCK_CNT_W'(cfg.ctx[stage.slot].n_range >> 1);
+      pairs      <= PAIR_W'((5'(cfg.ctx[stage.slot].n_tx) + 5'd1) >> 1);
+      odd_tx     <= cfg.ctx[stage.slot].n_tx[0];
+      n_loop     <= cfg.ctx[stage.slot].n_loop;
+      shift      <= cfg.ctx[stage.slot].doppler_shift;
+      table_set  <= cfg.ctx[stage.slot].table_set;
+    end
+  end
+
+  // Tile slot and output half credits between reader, feed and drain
+  always_ff @(posedge clk) begin
+    if (!rst_n || start_work) begin
+      tile_space  <= TILE_SLOT_W'(TILE_SLOTS);
+      tile_credit <= '0;
+      out_space   <= CREDIT_W'(2);
+      out_credit  <= '0;
+    end else begin
+      tile_space  <= tile_space - TILE_SLOT_W'(tile_reserve) + TILE_SLOT_W'(feed_tile_release);
+      tile_credit <= tile_credit + TILE_SLOT_W'(tile_loaded) - TILE_SLOT_W'(feed_tile_take);
+      out_space   <= out_space - CREDIT_W'(feed_pass_start) + CREDIT_W'(drain_pass_done);
+      out_credit  <= out_credit + CREDIT_W'(post_pass_done) - CREDIT_W'(drain_pass_start);
+    end
+  end
+
+  // Tile reads
+  mrs_doppler_rd u_rd (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .clear     (start_work),
+    .run       (run),
+    .slot      (frame_slot),
+    .blocks    (blocks),
+    .pairs     (pairs),
+    .odd_tx    (odd_tx),
+    .tile_space(tile_space),
+    .reserve   (tile_reserve),
+    .loaded    (tile_loaded),
+    .tile_zero (tile_zero),
+    .tile_rd   (tile_rd),
+    .wr_valid  (tile_wr_valid),
+    .wr_slot   (tile_wr_slot),
+    .wr_loop   (tile_wr_loop),
+    .wr_group  (tile_wr_group),
+    .wr_data   (tile_wr_data),
+    .read_error(read_error)
+  );
+
+  mrs_doppler_tilebuf u_tilebuf (
+    .clk        (clk),
+    .wr_valid   (tile_wr_valid),
+    .wr_slot    (tile_wr_slot),
+    .wr_loop    (tile_wr_loop),
+    .wr_group   (tile_wr_group),
+    .wr_data    (tile_wr_data),
+    .rd_en      (tile_rd_en),
+    .rd_slot    (tile_rd_slot),
+    .rd_tau     (tile_rd_tau),
+    .rd_receiver(tile_rd_receiver),
+    .rd_word    (tile_rd_word)
+  );
+
+  mrs_doppler_tbl u_tbl (
+    .clk       (clk),
+    .tbl       (tbl),
+    .window_en (window_en),
+    .window_set(table_set),
+    .window_tau(window_tau),
+    .window    (window),
+    .step_en   (step_en),
+    .step_set  (table_set),
+    .step_slot (step_slot),
+    .step      (step)
+  );
+
+  // Transforms
+  mrs_doppler_feed u_feed (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (start_work),
+    .run         (run),
+    .blocks      (blocks),
+    .pairs       (pairs),
+    .n_loop      (n_loop),
+    .tiles_ready (tile_credit != '0),
+    .out_free    (out_space != '0),
+    .tile_zero   (tile_zero),
+    .pass_start  (feed_pass_start),
+    .tile_take   (feed_tile_take),
+    .tile_release(feed_tile_release),
+    .rd_en       (tile_rd_en),
+    .rd_slot     (tile_rd_slot),
+    .rd_tau      (tile_rd_tau),
+    .rd_receiver (tile_rd_receiver),
+    .rd_word     (tile_rd_word),
+    .window_en   (window_en),
+    .window_tau  (window_tau),
+    .window      (window),
+    .step_en     (step_en),
+    .step_slot   (step_slot),
+    .step        (step),
+    .desc_push   (desc_push),
+    .desc        (desc),
+    .fft_valid   (fft_in_valid),
+    .fft_tau     (fft_in_tau),
+    .fft_data    (fft_in_data)
+  );
+
+  mrs_doppler_fft #(
+    .EARLY(EARLY)
+  ) u_fft (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .shift      (shift),
+    .in_valid   (fft_in_valid),
+    .in_tau     (fft_in_tau),
+    .in_data    (fft_in_data),
+    .early_valid(fft_early_valid),
+    .out_valid  (fft_out_valid),
+    .out_tau    (fft_out_tau),
+    .out_data   (fft_out_data)
+  );
+
+  mrs_doppler_post #(
+    .EARLY(EARLY)
+  ) u_post (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .desc_push  (desc_push),
+    .desc_in    (desc),
+    .desc_room  (desc_room),
+    .early_valid(fft_early_valid),
+    .in_valid   (fft_out_valid),
+    .in_tau     (fft_out_tau),
+    .in_data    (fft_out_data),
+    .wr_valid   (out_wr_valid),
+    .wr_half    (out_wr_half),
+    .wr_channel (out_wr_channel),
+    .wr_tau     (out_wr_tau),
+    .wr_data    (out_wr_data),
+    .pass_done  (post_pass_done),
+    .overflow   (overflow)
+  );
+
+  // Corner turn and cube writes
+  mrs_doppler_outbuf u_outbuf (
+    .clk       (clk),
+    .wr_valid  (out_wr_valid),
+    .wr_half   (out_wr_half),
+    .wr_channel(out_wr_channel),
+    .wr_tau    (out_wr_tau),
+    .wr_data   (out_wr_data),
+    .rd_en     (out_rd_en),
+    .rd_half   (out_rd_half),
+    .rd_cell   (out_rd_cell),
+    .rd_group  (out_rd_group),
+    .rd_data   (out_rd_data)
+  );
+
+  mrs_doppler_drain u_drain (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .clear          (start_work),
+    .run            (run),
+    .slot           (frame_slot),
+    .blocks         (blocks),
+    .pairs          (pairs),
+    .pass_ready     (out_credit != '0),
+    .pass_start     (drain_pass_start),
+    .pass_done      (drain_pass_done),
+    .finished       (drain_finished),
+    .idle           (drain_idle),
+    .rd_en          (out_rd_en),
+    .rd_half        (out_rd_half),
+    .rd_cell        (out_rd_cell),
+    .rd_group       (out_rd_group),
+    .rd_data        (out_rd_data),
+    .beat_valid     (beat_valid),
+    .beat_data      (beat_data),
+    .beat_range     (beat_range),
+    .beat_doppler   (beat_doppler),
+    .beat_cell_last (beat_cell_last),
+    .beat_first_pair(beat_first_pair),
+    .beat_last_pair (beat_last_pair),
+    .dc_wr          (dc_wr),
+    .write_error    (write_error)
+  );
+
+  mrs_doppler_nci u_nci (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .beat_valid     (beat_valid),
+    .beat_data      (beat_data),
+    .beat_range     (beat_range),
+    .beat_doppler   (beat_doppler),
+    .beat_cell_last (beat_cell_last),
+    .beat_first_pair(beat_first_pair),
+    .beat_last_pair (beat_last_pair),
+    .nci            (nci),
+    .busy           (nci_busy)
+  );
+
+  // Descriptor room is guaranteed by the FFT latency and watched by the checker
+  assign unused_room = desc_room;
+
+  // Saturation events, one pulse per transform
+  assign overflow_pulse = (overflow_pending != '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      overflow_pending <= '0;
+    end else begin
+      overflow_pending <= overflow_pending + PENDING_W'(overflow[0]) + PENDING_W'(overflow[1])
+                        - PENDING_W'(overflow_pulse);
+    end
+  end
+
+  assign evt.doppler_overflow      = overflow_pulse;
+  assign evt.doppler_overflow_slot = frame_slot;
+  assign evt.tile_read_error       = read_error;
+  assign evt.tile_read_error_slot  = frame_slot;
+  assign evt.dc_write_error        = write_error;
+  assign evt.dc_write_error_slot   = frame_slot;
+
+endmodule

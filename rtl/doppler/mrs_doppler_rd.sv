@@ -1,0 +1,200 @@
+// Doppler tile reader
+
+module mrs_doppler_rd
+  import mrs_pkg::*;
+  import mrs_doppler_pkg::*;
+(
+  input logic clk,
+  input logic rst_n,
+
+  // Frame
+  input logic                   clear,
+  input logic                   run,
+  input logic                   slot,
+  input logic [BLOCK_CNT_W-1:0] blocks,
+  input logic [     PAIR_W-1:0] pairs,
+  input logic                   odd_tx,
+
+  // Tile slots
+  input  logic [TILE_SLOT_W-1:0] tile_space,
+  output logic [            1:0] reserve,
+  output logic [            1:0] loaded,
+  output logic [ TILE_SLOTS-1:0] tile_zero,
+
+  // Memory
+  mrs_rd_if.client tile_rd,
+
+  // Tile buffer writes
+  output logic                  wr_valid,
+  output logic [ TILE_ID_W-1:0] wr_slot,
+  output logic [    LOOP_W-1:0] wr_loop,
+  output logic [           1:0] wr_group,
+  output logic [AXI_DATA_W-1:0] wr_data,
+
+  output logic read_error
+);
+
+  localparam int unsigned BEAT_W = $clog2(TILE_BEATS);
+  localparam int unsigned EXPECT_DEPTH = 4;
+  localparam int unsigned EXPECT_CNT_W = $clog2(EXPECT_DEPTH + 1);
+
+  typedef struct packed {
+    logic [TILE_ID_W-1:0] slot;
+    logic                 both;
+  } expect_t;
+
+  logic    [        BLOCK_W-1:0] block;
+  logic    [         PAIR_W-1:0] pair;
+  logic                          half;
+  logic                          last_pair;
+  logic                          finished;
+  logic                          req_sel;
+  logic    [      TILE_ID_W-1:0] next_slot;
+  logic    [      TILE_ID_W-1:0] upper_slot;
+  logic                          has_upper;
+  logic    [                1:0] need;
+  logic                          req_fire;
+  logic                          advance;
+  logic                          expect_room;
+  logic                          expect_valid;
+  logic                          expect_pop;
+  expect_t                       expect_in;
+  logic    [$bits(expect_t)-1:0] expect_bits;
+  expect_t                       expect_head;
+  logic    [   EXPECT_CNT_W-1:0] expect_count;
+  logic    [         BEAT_W-1:0] beat;
+  logic                          beat_error;
+  logic                          unused_expect;
+
+  mrs_doppler_pass_cnt u_pass (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .clear   (clear),
+    .advance (advance),
+    .blocks  (blocks),
+    .pairs   (pairs),
+    .block   (block),
+    .pair    (pair),
+    .half    (half),
+    .finished(finished)
+  );
+
+  assign last_pair = (pair == pairs - PAIR_W'(1));
+
+  // Request each tile once its buffer slot is free. Without an upper slot the lower
+  // request also takes the slot of the missing tile, which the feed reads as zero.
+  assign has_upper = !(last_pair && odd_tx);
+  assign need = has_upper ? 2'd1 : 2'd2;
+
+  assign tile_rd.req_valid = run && !finished && expect_room && (tile_space >= TILE_SLOT_W'(need));
+  assign tile_rd.req.slot = slot;
+  assign tile_rd.req.block = block;
+  assign tile_rd.req.tx = TX_W'({pair, req_sel});
+  assign tile_rd.req.loop = '0;
+  assign tile_rd.req.range = '0;
+  assign tile_rd.req.doppler = '0;
+  assign tile_rd.req.group = '0;
+  assign tile_rd.req.entry = '0;
+  assign tile_rd.req.tag = 4'({half, next_slot});
+
+  assign req_fire = tile_rd.req_valid && tile_rd.req_ready;
+  assign advance = req_fire && (req_sel || !has_upper);
+  assign reserve = req_fire ? need : 2'd0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      req_sel <= 1'b0;
+    end else if (req_fire) begin
+      req_sel <= !req_sel && has_upper;
+    end
+  end
+
+  // Slots are used in a fixed rotation that the feed follows
+  assign upper_slot = (next_slot == TILE_ID_W'(TILE_SLOTS - 1)) ? '0 : next_slot + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      next_slot <= '0;
+    end else if (req_fire) begin
+      if (has_upper) begin
+        next_slot <= upper_slot;
+      end else begin
+        next_slot <= (upper_slot == TILE_ID_W'(TILE_SLOTS - 1)) ? '0 : upper_slot + 1'b1;
+      end
+    end
+  end
+
+  // Tiles in flight, in request order
+  assign expect_in.slot = next_slot;
+  assign expect_in.both = !has_upper;
+
+  mrs_fifo #(
+    .WIDTH($bits(expect_t)),
+    .DEPTH(EXPECT_DEPTH)
+  ) u_expect (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (req_fire),
+    .in_ready (expect_room),
+    .in_data  (expect_in),
+    .out_valid(expect_valid),
+    .out_ready(expect_pop),
+    .out_data (expect_bits),
+    .count    (expect_count)
+  );
+
+  assign expect_head = expect_t'(expect_bits);
+
+  // Fill level watched by the checker only
+  assign unused_expect = ^expect_count;
+  assign expect_pop = tile_rd.data_valid && tile_rd.data_last && expect_valid;
+
+  // Count beats of the tile at the head
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat       <= '0;
+      beat_error <= 1'b0;
+    end else if (tile_rd.data_valid) begin
+      beat       <= tile_rd.data_last ? '0 : beat + 1'b1;
+      beat_error <= tile_rd.data_last ? 1'b0 : beat_error | tile_rd.data_error;
+    end
+  end
+
+  // Write each beat one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid   <= 1'b0;
+      loaded     <= 2'd0;
+      read_error <= 1'b0;
+    end else begin
+      wr_valid   <= tile_rd.data_valid;
+      loaded     <= !expect_pop ? 2'd0 : (expect_head.both ? 2'd2 : 2'd1);
+      read_error <= expect_pop && (beat_error || tile_rd.data_error);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    wr_slot  <= expect_head.slot;
+    wr_loop  <= beat[BEAT_W-1:2];
+    wr_group <= beat[1:0];
+    wr_data  <= tile_rd.data;
+  end
+
+  // Tiles used as zero: a read error or the missing slot of an odd count
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      tile_zero <= '0;
+    end else begin
+      if (req_fire) begin
+        tile_zero[next_slot] <= 1'b0;
+        if (!has_upper) begin
+          tile_zero[upper_slot] <= 1'b1;
+        end
+      end
+      if (tile_rd.data_valid && tile_rd.data_error) begin
+        tile_zero[expect_head.slot] <= 1'b1;
+      end
+    end
+  end
+
+endmodule
