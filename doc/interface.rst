@@ -773,11 +773,11 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - bits 15:0, round(65536 / ``N_s``)
    * - 0x114
      - ``RANGE_SHIFT``
-     - 0xFF
+     - 0xFE
      - bits 7:0, bit ``i`` halves the output of butterfly stage ``i``
    * - 0x118
      - ``DOPPLER_SHIFT``
-     - 0x7F
+     - 0x3F
      - bits 6:0, bit ``i`` halves the output of butterfly stage ``i``
    * - 0x11C
      - ``TABLE_SET``
