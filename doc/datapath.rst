@@ -14,4 +14,5 @@ means clamp to the range of an n-bit two's complement value.
 .. include:: datapath/snap.rst
 .. include:: datapath/bf.rst
 .. include:: datapath/dml.rst
+.. include:: datapath/mem.rst
 .. include:: datapath/pcw.rst

@@ -17,7 +17,7 @@ module mrs_fifo_chk #(
   a_count_range : assert property (@(posedge clk) disable iff (!rst_n)
     count <= CNT_W'(DEPTH));
   a_count_step : assert property (@(posedge clk) disable iff (!rst_n)
-    count == $past(count) + CNT_W'($past(in_valid && in_ready))
+    $past(rst_n) |-> count == $past(count) + CNT_W'($past(in_valid && in_ready))
                           - CNT_W'($past(out_valid && out_ready)));
   a_no_pop_empty : assert property (@(posedge clk) disable iff (!rst_n)
     count == '0 |-> !out_valid);

@@ -9,7 +9,7 @@ interface mrs_cfg_if;
   logic                        angle_hold;
   mrs_owner_e                  rc_owner  [2];
   mrs_owner_e                  dc_owner  [2];
-  logic [AXI_ADDR_W-1:BASE_LSB] ring_base;
+  logic [AXI_ADDR_W-1:$clog2(RING_ENTRY_BYTES)] ring_base;
   logic [4:0]                  ring_size_log;
   logic [31:0]                 ring_tail;
   logic [15:0]                 coal_count;

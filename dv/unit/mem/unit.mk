@@ -1,0 +1,64 @@
+# Memory engine unit test
+
+MEM_BUILD := $(BUILD)/mem
+MEM_SIM   := $(MEM_BUILD)/obj/Vtb_mem
+MEM_CASES := dv/tests/cases/mem_seeds.txt
+MEM_SRCS  := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
+             $(sort $(wildcard rtl/common/*.sv)) \
+             $(shell cat rtl/mem/mem.f) \
+             rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
+             rtl/assert/mrs_common_bind.sv $(shell cat rtl/mem/assert.f) \
+             dv/unit/mem/mem_tb_pkg.sv dv/unit/mem/mem_axi_model.sv \
+             dv/unit/mem/mem_wr_client.sv dv/unit/mem/mem_rd_client.sv \
+             dv/unit/mem/tb_mem.sv
+
+UNIT_TESTS += test-mem
+
+.PHONY: test-mem soak-mem lint-mem
+
+$(MEM_SIM): $(MEM_SRCS) dv/unit/mem/unit.mk
+	@echo "== mem: build"
+	@mkdir -p $(MEM_BUILD)
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_mem -Mdir $(MEM_BUILD)/obj \
+	  $(MEM_SRCS)
+
+# Each line of the case file runs one test on its own seed; the refusal and
+# reset tests turn off the assertion that flags refused requests
+test-mem: $(MEM_SIM)
+	@echo "== mem: run"
+	@grep -v '^#' $(MEM_CASES) | while read test seed cycles; do \
+	  extra=""; \
+	  if [ "$$test" = refusal ] || [ "$$test" = reset ]; then extra=+mrs_mem_refusal_expected; fi; \
+	  echo "== mem: $$test, seed $$seed, $$cycles cycles"; \
+	  $(MEM_SIM) $(VL_RUN) +verilator+seed+$$seed +test=$$test +cycles=$$cycles $$extra \
+	    || exit 1; \
+	done
+
+# Longer runs on more seeds, outside the CI set
+MEM_SOAK_SEEDS  ?= 11 12 13 14 15 16 17 18
+MEM_SOAK_CYCLES ?= 400000
+
+soak-mem: $(MEM_SIM)
+	@echo "== mem: soak"
+	@for seed in $(MEM_SOAK_SEEDS); do \
+	  for test in traffic refusal reset; do \
+	    extra=""; \
+	    if [ "$$test" != traffic ]; then extra=+mrs_mem_refusal_expected; fi; \
+	    echo "== mem: $$test, seed $$seed, $(MEM_SOAK_CYCLES) cycles"; \
+	    $(MEM_SIM) $(VL_RUN) +verilator+seed+$$seed +test=$$test +cycles=$(MEM_SOAK_CYCLES) \
+	      $$extra || exit 1; \
+	  done; \
+	done
+
+# Lint of the engine alone, through a shell with flat ports
+MEM_LINT_SRCS := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
+                 $(sort $(wildcard rtl/common/*.sv)) $(shell cat rtl/mem/mem.f) \
+                 dv/unit/mem/mrs_mem_lint_top.sv
+MEM_LINT_CHKS := rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
+                 rtl/assert/mrs_common_bind.sv $(shell cat rtl/mem/assert.f)
+
+lint-mem:
+	@echo "== mem: lint"
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(MEM_LINT_SRCS) $(MEM_LINT_CHKS) \
+	  --top-module mrs_mem_lint_top
+	$(SLANG) -q $(MEM_LINT_SRCS) $(MEM_LINT_CHKS) --top mrs_mem_lint_top
