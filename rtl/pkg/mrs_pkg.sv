@@ -249,6 +249,23 @@ package mrs_pkg;
     logic                     capped;
   } mrs_dml1_res_t;
 
+  // Product link between the two DML units
+  localparam int unsigned DML_SLOTS = 8;
+  localparam int unsigned DML_SLOT_W = 3;
+  localparam int unsigned DML_R_W = 18;
+  localparam int unsigned DML_P_W = 32;
+
+  typedef struct packed {
+    logic signed [DML_R_W-1:0] q;
+    logic signed [DML_R_W-1:0] i;
+  } mrs_dml_prod_t;
+
+  typedef struct packed {
+    logic [DML_SLOT_W-1:0] slot;
+    logic [DML_P_W-1:0]    energy;
+    logic [DML_P_W-1:0]    residual;
+  } mrs_dml_req_t;
+
   // Two-target DML result, in request order
   typedef struct packed {
     logic                 two;

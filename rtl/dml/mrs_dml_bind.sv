@@ -1,0 +1,61 @@
+// Checker binds of the DML units
+
+bind mrs_dml1 mrs_dml1_chk #(
+  .RES_DEPTH(RES_DEPTH)
+) u_dml1_chk (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .take        (take),
+  .sweep_on    (sweep_on),
+  .sweep_index (sweep_index),
+  .outstanding (outstanding),
+  .ctx_in_ready(ctx_in_ready),
+  .res_in_ready(res_in_ready),
+  .done        (done),
+  .peak_valid  (peak_valid),
+  .alloc_valid (prod.alloc_valid),
+  .wr_valid    (prod.wr_valid),
+  .wr_index    (prod.wr_index),
+  .wr_data     (prod.wr_data),
+  .req_valid   (prod.req_valid),
+  .req_ready   (prod.req_ready),
+  .rel_valid   (prod.rel_valid),
+  .result      (result),
+  .req_count   (req_count),
+  .req_cap     (req_cap),
+  .tbl_wr      (tbl.wr),
+  .tbl_id      (tbl.id)
+);
+
+bind mrs_dml2 mrs_dml2_chk u_dml2_chk (
+  .clk         (clk),
+  .rst_n       (rst_n),
+  .free_mask   (free_mask),
+  .alloc_valid (prod.alloc_valid),
+  .alloc_ready (prod.alloc_ready),
+  .alloc_slot  (prod.alloc_slot),
+  .wr_valid    (prod.wr_valid),
+  .wr_slot     (prod.wr_slot),
+  .req_valid   (prod.req_valid),
+  .req_ready   (prod.req_ready),
+  .req_slot    (prod.req.slot),
+  .rel_valid   (prod.rel_valid),
+  .rel_slot    (prod.rel_slot),
+  .start       (start),
+  .run_ready   (run_ready),
+  .done        (done),
+  .done_slot   (run_ctx.slot),
+  .res_in_ready(res_in_ready),
+  .in_flight   (in_flight),
+  .rd_valid    (rd_valid),
+  .rd_slot     (rd_slot),
+  .rd_index    (rd_index),
+  .launch_even (u_sched.g_stream[0].launch_here),
+  .launch_odd  (u_sched.g_stream[1].launch_here),
+  .stream_even (u_sched.g_stream[0].on),
+  .stream_odd  (u_sched.g_stream[1].on),
+  .run         (u_sched.run),
+  .result      (result),
+  .tbl_wr      (tbl.wr),
+  .tbl_id      (tbl.id)
+);
