@@ -268,8 +268,9 @@ Tables
 
 Tables are written through ``TBL_SEL``, ``TBL_INDEX`` and ``TBL_DATA``. Each write
 to ``TBL_DATA`` writes one word at ``TBL_INDEX`` of the selected table and then
-increments ``TBL_INDEX``. ``TBL_DATA`` reads as zero, and tables cannot be read
-back. A write with ``TBL_INDEX`` beyond the table's last word gets PSLVERR.
+increments ``TBL_INDEX``. Bytes whose ``PSTRB`` bit is low are written as zero.
+``TBL_DATA`` reads as zero, and tables cannot be read back. A write with
+``TBL_INDEX`` beyond the table's last word gets PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -306,12 +307,12 @@ back. A write with ``TBL_INDEX`` beyond the table's last word gets PSLVERR.
      - coefficient of channel ``v``: I in bits 15:0, Q in bits 31:16, each signed with 14 fraction bits
    * - 5
      - CORDIC direction
-     - see :doc:`datapath`
+     - 8,192
      - 1
      - see :doc:`datapath`
    * - 6
      - pair cross terms
-     - see :doc:`datapath`
+     - 65,536
      - 1
      - see :doc:`datapath`
 
@@ -793,16 +794,16 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - bits 15:0, threshold scale, unsigned with 8 fraction bits
    * - 0x128
      - ``DML_TAU1``
-     - see :doc:`datapath`
-     - bits 15:0, energy term of the residual test
+     - 1311
+     - bits 15:0, energy term of the residual test, 16 fraction bits
    * - 0x12C
      - ``DML_TAU_NOISE``
-     - see :doc:`datapath`
-     - bits 15:0, noise term of the residual test
+     - 342
+     - bits 15:0, noise term of the residual test, 12 fraction bits
    * - 0x130
      - ``DML_TAU2``
-     - see :doc:`datapath`
-     - bits 15:0, one-versus-two decision threshold
+     - 16384
+     - bits 15:0, one-versus-two decision threshold, 12 fraction bits
    * - 0x134
      - ``DML_REQ_CAP``
      - 2048
