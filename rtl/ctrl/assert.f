@@ -1,0 +1,3 @@
+rtl/ctrl/mrs_ctrl_seq_chk.sv
+rtl/ctrl/mrs_ctrl_regs_chk.sv
+rtl/ctrl/mrs_ctrl_bind.sv

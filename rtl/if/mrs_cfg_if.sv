@@ -6,7 +6,6 @@ interface mrs_cfg_if;
   mrs_cfg_t                    ctx       [2];
   mrs_fstat_t                  fstat     [2];
   logic                        configured;
-  logic                        angle_hold;
   mrs_owner_e                  rc_owner  [2];
   mrs_owner_e                  dc_owner  [2];
   logic [AXI_ADDR_W-1:$clog2(RING_ENTRY_BYTES)] ring_base;
@@ -19,7 +18,6 @@ interface mrs_cfg_if;
       output ctx,
       output fstat,
       output configured,
-      output angle_hold,
       output rc_owner,
       output dc_owner,
       output ring_base,
@@ -32,7 +30,6 @@ interface mrs_cfg_if;
       input ctx,
       input fstat,
       input configured,
-      input angle_hold,
       input rc_owner,
       input dc_owner,
       input ring_base,

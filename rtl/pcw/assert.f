@@ -1,0 +1,3 @@
+rtl/pcw/mrs_pcw_ring_chk.sv
+rtl/pcw/mrs_pcw_chk.sv
+rtl/pcw/mrs_pcw_bind.sv

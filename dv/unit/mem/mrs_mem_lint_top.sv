@@ -86,7 +86,6 @@ module mrs_mem_lint_top
     assign cfg.dc_owner[s] = mrs_owner_e'(owners[4+2*s+:2]);
   end
   assign cfg.configured    = 1'b1;
-  assign cfg.angle_hold    = 1'b0;
   assign cfg.ring_base     = ring_base;
   assign cfg.ring_size_log = ring_size_log;
   assign cfg.ring_tail     = '0;
@@ -203,7 +202,7 @@ module mrs_mem_lint_top
   assign evt.ring_head             = '0;
 
   logic unused_links;
-  assign unused_links = ^{cfg.fstat[0], cfg.fstat[1], cfg.configured, cfg.angle_hold,
+  assign unused_links = ^{cfg.fstat[0], cfg.fstat[1], cfg.configured,
                           cfg.ring_tail, cfg.coal_count, cfg.coal_timeout, evt.line_abort,
                           evt.line_abort_slot, evt.stall, evt.discard, evt.clip,
                           evt.interference, evt.line_done, evt.range_overflow,

@@ -135,7 +135,6 @@ module tb_mem;
     cfg.ring_base       = 35'(ring_base >> 5);
     cfg.ring_size_log   = 5'(ring_size_log);
     cfg.configured      = 1'b1;
-    cfg.angle_hold      = 1'b0;
     cfg.ring_tail       = '0;
     cfg.coal_count      = '0;
     cfg.coal_timeout    = '0;

@@ -1,0 +1,126 @@
+Point-cloud writer
+------------------
+
+The writer turns the results of each detection into one ring entry, in list
+order, and closes the frame with its summary. It works on one frame at a time,
+from the start of the frame's angle stage until the write response of its
+summary returns. The entry layouts are given in :doc:`interface`. This
+section fixes what that document leaves to the design.
+
+Records
+~~~~~~~
+
+For each detection the writer takes one meta entry from snapshot fetch, one
+beamformer result and one DML1 result, and also the next DML2 result when DML1
+has ``requested`` set. DML2 answers its requests in order, so no tag is needed.
+The record is built as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - frame
+     - frame number of the angle stage
+   * - seq
+     - 0 for the first record of the frame, then counting up
+   * - range, doppler, cfar_snr, noise
+     - from the meta entry
+   * - count
+     - 2 when ``requested`` and DML2 ``two`` are set and there is no read error, else 1
+   * - az_index
+     - ``index_a`` for a pair, else the DML1 ``index``
+   * - az_frac
+     - the DML1 ``frac`` for a single target whose argmax is not at the edge, else 0
+   * - az_index2
+     - ``index_b`` for a pair, else 0
+   * - el_beam, el_frac, beam_snr
+     - from the beamformer result
+   * - flag 0, edge
+     - the DML1 ``edge_hit`` of a record with count 1 and no read error
+   * - flag 1, read error
+     - ``read_error`` of the meta entry
+   * - flag 2, requested
+     - the DML1 ``requested``
+   * - flag 3, capped
+     - the DML1 ``capped``
+   * - flag 4
+     - range or Doppler overflow in the frame status of the frame's slot
+   * - flag 5
+     - tile read error in the frame status of the frame's slot
+
+A record with a read error has az_index, az_frac, az_index2, el_beam, el_frac
+and beam_snr set to zero, whatever the results hold.
+
+Summary
+~~~~~~~
+
+The end marker of the meta stream carries ``total`` and ``drops``. Every frame
+ends with a marker, an aborted frame included, whose list is empty. Once the
+marker has been taken, the writer waits until every record write of the frame
+has its response, so that ``failed_writes`` is complete, and then writes the
+summary. Its fields are counted over the frame's records.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - seq, records
+     - number of records written for the frame
+   * - total, drops
+     - from the end marker
+   * - failed_writes
+     - record writes of the frame answered with an error; the summary's own error is not counted
+   * - requests
+     - records with ``requested`` set
+   * - flag 0, aborted
+     - the angle stage was started with ``aborted``, or the frame status shows an abort
+   * - flags 1 to 4
+     - tile read error, cube write error, range and Doppler overflow from the frame status
+   * - flag 5, list overflow
+     - ``drops`` is not zero
+   * - flag 6, cap reached
+     - a record of the frame has ``capped`` set
+   * - flag 7, snapshot read error
+     - ``read_errors`` is not zero
+   * - range_sat, doppler_sat
+     - the saturating overflow counts of the frame status
+   * - read_errors
+     - records with a read error
+
+Ring writes
+~~~~~~~~~~~
+
+Entries are issued in order at up to one per cycle, and the writer does not
+wait for a response before the next write. Entry ``k`` of the running count is
+issued only while ``k - RING_TAIL`` is below ``2^RING_SIZE``, with the tail
+register as it reads in the cycle of the check. Its request carries the index
+``k mod 2^RING_SIZE``, and bits 255:176 of its data beat are zero.
+
+``RING_HEAD`` advances by one in the cycle after each write response, error or
+not. A response with an error also raises ``ring_write_error`` in that cycle.
+The ring-full event (``STATUS.RING_FULL`` and ``IRQ_STATUS.RING_FULL``) is high
+in every cycle after one in which an entry was ready and the ring had no room.
+With no entry waiting the event is low, even when the ring is full.
+
+The frame-done event and the angle stage's done pulse come in the cycle after
+the summary's response.
+
+Coalescing
+~~~~~~~~~~
+
+The writer counts record responses not yet covered by a RECORDS event, and
+notes the cycle ``r`` of the oldest of them. Summary responses are not counted.
+In each cycle ``c``, with the response of that cycle included, a RECORDS event
+fires when
+
+* the count is at least ``COAL_COUNT`` (0 is taken as 1), or
+* the count before cycle ``c`` is not zero, ``COAL_TIMEOUT`` is not zero and
+  ``c - r`` is at least ``COAL_TIMEOUT``.
+
+The event clears the count, and so does a summary's response. The pulse on
+``records_irq`` comes in cycle ``c + 1``, and ``IRQ_STATUS.RECORDS`` reads 1 from
+cycle ``c + 2``. Both settings are compared in every cycle, so a lower
+``COAL_COUNT`` written while records are counted fires in the next cycle. An
+event due in the cycle of a summary response is still raised.

@@ -1,0 +1,564 @@
+// Reference model and cycle checks of the control unit
+
+  logic       [31:0] m_reg                     [   N_WORDS];
+  bit                m_armed;
+  bit                m_configured;
+  logic       [ 4:0] m_irq;
+  logic       [ 8:0] m_err;
+  logic       [15:0] m_clip;
+  logic       [31:0] m_cnt                     [N_COUNTERS];
+  mrs_fstat_t        m_fstat                   [         2];
+  int                m_frames;
+  bit                m_hold_prev;
+  longint            m_hold_zero_since;
+  longint            m_configured_at;
+  longint            m_req_since;
+
+  // Per-frame history in cycles, -1 until the event happens
+  longint            f_adm                     [      MAXF];
+  longint            f_acq                     [      MAXF];
+  longint            f_start                   [         3] [MAXF];
+  longint            f_done                    [         3] [MAXF];
+  bit                f_abort                   [      MAXF];
+  mrs_cfg_t          f_ctx                     [      MAXF];
+
+  int                st_next                   [         3];
+  bit                st_busy                   [         3];
+  int                slot_frame                [         2];
+  bit                ctx_valid                 [         2];
+
+  // Expected table write one cycle after the access
+  bit                exp_tbl;
+  logic       [ 2:0] exp_tbl_id;
+  logic              exp_tbl_set;
+  logic       [15:0] exp_tbl_index;
+  logic       [31:0] exp_tbl_data;
+
+  // Coverage of the interesting cases
+  int                cov_same_cycle_write = 0;
+  int                cov_same_cycle_commit = 0;
+  int                cov_w1c_vs_event = 0;
+  int                cov_tbl_in_use = 0;
+  int                cov_admit_stall = 0;
+  int                cov_aborted_stages = 0;
+
+  function automatic void model_reset();
+    for (int a = 0; a < N_WORDS; a++) begin
+      m_reg[a] = reg_info(16'(a * 4)).reset;
+    end
+    m_armed = 0;
+    m_configured = 0;
+    m_irq = '0;
+    m_err = '0;
+    m_clip = '0;
+    for (int c = 0; c < N_COUNTERS; c++) begin
+      m_cnt[c] = '0;
+    end
+    m_fstat[0] = '0;
+    m_fstat[1] = '0;
+    m_frames = 0;
+    m_hold_prev = 0;
+    m_hold_zero_since = 0;
+    m_configured_at = -1;
+    m_req_since = -1;
+    for (int n = 0; n < MAXF; n++) begin
+      f_adm[n]   = -1;
+      f_acq[n]   = -1;
+      f_abort[n] = 0;
+      for (int x = 0; x < 3; x++) begin
+        f_start[x][n] = -1;
+        f_done[x][n]  = -1;
+      end
+    end
+    for (int x = 0; x < 3; x++) begin
+      st_next[x] = 0;
+      st_busy[x] = 0;
+    end
+    slot_frame = '{-1, -1};
+    ctx_valid = '{0, 0};
+    exp_tbl = 0;
+  endfunction
+
+  function automatic logic [31:0] reg_value(input logic [15:0] a);
+    return m_reg[a[15:2]];
+  endfunction
+
+  // Configuration set described by the pending registers
+  function automatic mrs_cfg_t pending_cfg();
+    mrs_cfg_t c;
+    logic [31:0] cfar;
+    c = '0;
+    c.n_tx = reg_value(A_N_TX) [3:0];
+    c.n_loop = reg_value(A_N_LOOP) [7:0];
+    c.n_samp = reg_value(A_N_SAMP) [8:0];
+    c.n_range = reg_value(A_N_RANGE) [8:0];
+    c.recip_ns = reg_value(A_RECIP_NS) [15:0];
+    c.range_shift = reg_value(A_RANGE_SHIFT) [7:0];
+    c.doppler_shift = reg_value(A_DOPPLER_SHIFT) [6:0];
+    c.table_set = reg_value(A_TABLE_SET) [0];
+    cfar = reg_value(A_CFAR_CTRL);
+    c.cfar_os = cfar[0];
+    c.cfar_guard_range = cfar[5:4];
+    c.cfar_guard_doppler = cfar[9:8];
+    c.cfar_train_range = cfar[15:12];
+    c.cfar_train_doppler = cfar[19:16];
+    c.cfar_os_k = cfar[28:24];
+    c.cfar_scale = reg_value(A_CFAR_SCALE) [15:0];
+    c.dml_tau1 = reg_value(A_DML_TAU1) [15:0];
+    c.dml_tau_noise = reg_value(A_DML_TAU_NOISE) [15:0];
+    c.dml_tau2 = reg_value(A_DML_TAU2) [15:0];
+    c.dml_req_cap = reg_value(A_DML_REQ_CAP) [12:0];
+    c.intf_enable = reg_value(A_INTF_CTRL) [0];
+    c.intf_taper = reg_value(A_INTF_CTRL) [11:8];
+    c.intf_threshold = reg_value(A_INTF_THRESHOLD);
+    c.rc_base0 = {reg_value(A_RC_BASE0_HI) [7:0], reg_value(A_RC_BASE0_LO) [31:12]};
+    c.rc_base1 = {reg_value(A_RC_BASE1_HI) [7:0], reg_value(A_RC_BASE1_LO) [31:12]};
+    c.dc_base0 = {reg_value(A_DC_BASE0_HI) [7:0], reg_value(A_DC_BASE0_LO) [31:12]};
+    c.dc_base1 = {reg_value(A_DC_BASE1_HI) [7:0], reg_value(A_DC_BASE1_LO) [31:12]};
+    return c;
+  endfunction
+
+  function automatic bit geometry_ok();
+    int ntx = reg_value(A_N_TX);
+    int nl = reg_value(A_N_LOOP);
+    int ns = reg_value(A_N_SAMP);
+    int nr = reg_value(A_N_RANGE);
+    return (ntx >= 1 && ntx <= 12) && (nl >= 1 && nl <= 128) &&
+           (ns % 2 == 0 && ns >= 2 && ns <= 256) && (nr % 2 == 0 && nr >= 2 && nr <= 256);
+  endfunction
+
+  // A frame is in flight from the cycle after its admission until its angle stage is done
+  function automatic bit in_flight(input int n);
+    return n >= 0 && f_adm[n] >= 0 && f_adm[n] < cycle && !(f_done[ANGLE][n] >= 0 && f_done[ANGLE][n] < cycle);
+  endfunction
+
+  function automatic bit happened(input longint at);
+    return at >= 0 && at < cycle;
+  endfunction
+
+  // Stage busy as seen in this cycle: from the start pulse to the done pulse
+  function automatic bit busy_view(input int x);
+    return st_busy[x] || st_start[x];
+  endfunction
+
+  function automatic bit started_view(input int x, input int n);
+    return happened(f_start[x][n]) || (st_start[x] && st_next[x] == n);
+  endfunction
+
+  function automatic logic [1:0] rc_owner_view(input int s);
+    int n = slot_frame[s];
+    if (!in_flight(n)) return 2'd0;
+    if (happened(f_done[DOPPLER][n])) return 2'd0;
+    if (started_view(DOPPLER, n)) return 2'd2;
+    return 2'd1;
+  endfunction
+
+  function automatic logic [1:0] dc_owner_view(input int s);
+    int n = slot_frame[s];
+    if (!in_flight(n)) return 2'd0;
+    if (started_view(ANGLE, n)) return 2'd3;
+    if (started_view(DOPPLER, n)) return 2'd2;
+    return 2'd0;
+  endfunction
+
+  function automatic bit set_in_use_view(input int set);
+    for (int s = 0; s < 2; s++) begin
+      if (in_flight(slot_frame[s]) && f_ctx[slot_frame[s]].table_set == 1'(set)) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic logic [31:0] status_view();
+    logic [31:0] v = '0;
+    bit acq_busy = 0;
+    for (int s = 0; s < 2; s++) begin
+      int n = slot_frame[s];
+      if (in_flight(n) && !happened(f_acq[n])) acq_busy = 1;
+    end
+    v[0] = m_configured;
+    v[1] = m_armed;
+    v[2] = acq_busy;
+    v[3] = busy_view(DOPPLER);
+    v[4] = busy_view(DETECT);
+    v[5] = busy_view(ANGLE);
+    v[6] = evt.ring_full;
+    v[7] = set_in_use_view(0);
+    v[8] = set_in_use_view(1);
+    v[17:16] = rc_owner_view(0);
+    v[19:18] = rc_owner_view(1);
+    v[21:20] = dc_owner_view(0);
+    v[23:22] = dc_owner_view(1);
+    return v;
+  endfunction
+
+  // Read view of any address
+  function automatic logic [31:0] read_view(input logic [15:0] addr);
+    logic [15:0] a = {addr[15:2], 2'b00};
+    reg_info_t info = reg_info(a);
+    if (!info.mapped) return '0;
+    case (a)
+      A_CTRL: return reg_value(A_CTRL) & 32'h2;
+      A_STATUS: return status_view();
+      A_IRQ_STATUS: return 32'(m_irq);
+      A_ERR_STATUS: return 32'(m_err);
+      A_FRAME_NEXT: return 32'(m_frames[15:0]);
+      A_RING_HEAD: return evt.ring_head;
+      A_TBL_DATA: return '0;
+      A_CLIP_FLAGS: return 32'(m_clip);
+      default: begin
+        if (a >= A_CNT_FIRST && a <= A_CNT_LAST) return m_cnt[(a-A_CNT_FIRST)/4];
+        return reg_value(a);
+      end
+    endcase
+  endfunction
+
+  // Judge one write on the state before this edge
+  function automatic bit write_refused(input logic [15:0] addr, input logic [31:0] merged);
+    logic [15:0] a = {addr[15:2], 2'b00};
+    reg_info_t info = reg_info(a);
+    if (!info.mapped || info.read_only) return 1;
+    if (info.pending && m_armed) return 1;
+    if (a == A_CTRL && merged[0] && !m_armed && !geometry_ok()) return 1;
+    if ((a == A_RING_BASE_LO || a == A_RING_BASE_HI || a == A_RING_SIZE) && m_configured) return 1;
+    if (a == A_RING_SIZE && (merged[4:0] < 4 || merged[4:0] > 16)) return 1;
+    if (a == A_TBL_DATA) begin
+      int id = reg_value(A_TBL_SEL) [2:0];
+      bit set = reg_value(A_TBL_SEL) [8];
+      int index = reg_value(A_TBL_INDEX) [15:0];
+      if (index >= table_words_exp(id)) return 1;
+      if (id <= 4 && set_in_use_view(set)) begin
+        cov_tbl_in_use++;
+        return 1;
+      end
+      if ((id == 5 || id == 6) && (!reg_value(A_CTRL) [1] || busy_view(ANGLE))) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Stage-start rule of the specification, judged on dones before this cycle
+  function automatic longint stage_ready_at(input int x, input int n);
+    longint at;
+    longint need  [$];
+    bit     known;
+    at = 0;
+    known = (n < MAXF) && (f_adm[n] >= 0);
+    if (known) begin
+      case (x)
+        DOPPLER: begin
+          need.push_back(f_acq[n]);
+          if (n >= 1) begin
+            need.push_back(f_done[DOPPLER][n-1]);
+            need.push_back(f_done[DETECT][n-1]);
+          end
+          if (n >= 2) need.push_back(f_done[ANGLE][n-2]);
+        end
+        DETECT: begin
+          need.push_back(f_done[DOPPLER][n]);
+          if (n >= 1) begin
+            need.push_back(f_done[DETECT][n-1]);
+            need.push_back(f_done[ANGLE][n-1]);
+          end
+        end
+        default: begin
+          need.push_back(f_done[DETECT][n]);
+          if (n >= 1) need.push_back(f_done[ANGLE][n-1]);
+          if (m_hold_prev) known = 0;
+          if (m_hold_zero_since > at) at = m_hold_zero_since;
+        end
+      endcase
+    end
+    foreach (need[i]) begin
+      if (need[i] < 0) known = 0;
+      if (need[i] + 1 > at) at = need[i] + 1;
+    end
+    return known ? at : -1;
+  endfunction
+
+  // Every signal is sampled in the middle of its cycle, after the drivers at the
+  // falling edge, and the state is advanced as the rising edge that follows will
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n) begin
+      model_reset();
+      if (apb.pready !== 1'b0) fail("PREADY high in reset");
+      if (irq !== 1'b0) fail("irq high in reset");
+    end else begin
+      logic      [15:0] a;
+      reg_info_t        info;
+      logic      [31:0] bm;
+      logic      [31:0] merged;
+      bit               wr_now;
+      bit               hold_now;
+      bit               armed_now;
+      longint           ready;
+      bit               wr_ok;
+      bit               admit;
+      int               n;
+      logic      [ 4:0] irq_set;
+      logic      [ 8:0] err_set;
+
+      cycle++;
+      hold_now  = reg_value(A_CTRL) [1];
+      armed_now = m_armed;
+
+      // Port checks on the state before the edge
+      if (apb.pready !== 1'b1) fail("PREADY low outside reset");
+      if (irq !== |(m_irq & reg_value(A_IRQ_ENABLE) [4:0])) begin
+        fail($sformatf(
+             "irq %0b, status 0x%02h enable 0x%02h", irq, m_irq, reg_value(A_IRQ_ENABLE) [4:0]));
+      end
+      if (cfg.configured !== m_configured) fail("cfg.configured");
+      if (cfg.ring_base !== {reg_value(A_RING_BASE_HI) [7:0], reg_value(A_RING_BASE_LO) [31:5]})
+        fail("cfg.ring_base");
+      if (cfg.ring_size_log !== reg_value(A_RING_SIZE) [4:0]) fail("cfg.ring_size_log");
+      if (cfg.ring_tail !== reg_value(A_RING_TAIL)) fail("cfg.ring_tail");
+      if (cfg.coal_count !== reg_value(A_COAL_COUNT) [15:0]) fail("cfg.coal_count");
+      if (cfg.coal_timeout !== reg_value(A_COAL_TIMEOUT) [23:0]) fail("cfg.coal_timeout");
+      for (int s = 0; s < 2; s++) begin
+        if (ctx_valid[s] && cfg.ctx[s] !== f_ctx[slot_frame[s]]) begin
+          fail($sformatf("cfg.ctx[%0d] differs from the set of frame %0d", s, slot_frame[s]));
+        end
+        if (cfg.fstat[s] !== m_fstat[s]) begin
+          fail($sformatf("cfg.fstat[%0d] 0x%h, expected 0x%h", s, cfg.fstat[s], m_fstat[s]));
+        end
+        if (cfg.rc_owner[s] !== rc_owner_view(s))
+          fail($sformatf("cfg.rc_owner[%0d] %0d, expected %0d", s, cfg.rc_owner[s], rc_owner_view(s)
+               ));
+        if (cfg.dc_owner[s] !== dc_owner_view(s))
+          fail($sformatf("cfg.dc_owner[%0d] %0d, expected %0d", s, cfg.dc_owner[s], dc_owner_view(s)
+               ));
+      end
+
+      // Table port
+      if (exp_tbl) begin
+        if (tbl.wr !== 1'b1 || tbl.id !== exp_tbl_id || tbl.index !== exp_tbl_index ||
+            tbl.data !== exp_tbl_data || (exp_tbl_id <= 4 && tbl.set !== exp_tbl_set)) begin
+          fail($sformatf(
+               "table write %0b id %0d set %0b index %0d data 0x%08h, expected id %0d set %0b index %0d data 0x%08h",
+               tbl.wr,
+               tbl.id,
+               tbl.set,
+               tbl.index,
+               tbl.data,
+               exp_tbl_id,
+               exp_tbl_set,
+               exp_tbl_index,
+               exp_tbl_data
+               ));
+        end
+      end else if (tbl.wr !== 1'b0) begin
+        fail("unexpected table write");
+      end
+      exp_tbl = 0;
+
+      // APB access completing at this edge
+      wr_now = 0;
+      wr_ok = 0;
+      a = {apb.paddr[15:2], 2'b00};
+      info = reg_info(a);
+      bm = strobe_mask(apb.pstrb);
+      merged = '0;
+      if (apb.psel && apb.penable) begin
+        bit exp_err;
+        merged = (read_view(a) & ~bm) | (apb.pwdata & bm);
+        if (apb.pwrite) begin
+          exp_err = write_refused(a, merged);
+          wr_now  = 1;
+          wr_ok   = !exp_err;
+        end else begin
+          exp_err = !info.mapped;
+          if (!exp_err && apb.prdata !== read_view(a)) begin
+            fail($sformatf(
+                 "read 0x%03h returned 0x%08h, expected 0x%08h", a, apb.prdata, read_view(a)));
+          end
+        end
+        if (apb.pslverr !== exp_err) begin
+          fail($sformatf(
+               "%s 0x%03h PSLVERR %0b, expected %0b",
+               apb.pwrite ? "write" : "read",
+               a,
+               apb.pslverr,
+               exp_err
+               ));
+        end
+      end else if (apb.pslverr !== 1'b0) begin
+        fail("PSLVERR outside an access");
+      end
+
+      // Admission, judged on the state before the edge
+      admit = acq.grant;
+      if (acq.req && m_req_since < 0) m_req_since = cycle;
+      if (!acq.req) m_req_since = -1;
+      if (admit) begin
+        n = m_frames;
+        if (!acq.req) fail("grant without a request");
+        if (!m_configured) fail("grant before the first commit");
+        if (acq.frame !== 16'(n) || acq.slot !== 1'(n % 2)) begin
+          fail($sformatf("grant for frame %0d slot %0d, expected frame %0d", acq.frame, acq.slot, n
+               ));
+        end
+        if (n >= 2 && !happened(f_done[ANGLE][n-2]))
+          fail($sformatf("frame %0d admitted before frame %0d is done", n, n - 2));
+        if (wr_now && info.pending) cov_same_cycle_write++;
+        if (wr_now && a == A_CTRL && merged[0]) cov_same_cycle_commit++;
+        f_adm[n] = cycle;
+        f_ctx[n] = m_armed ? pending_cfg() : f_ctx[n-1];
+        m_armed = 0;
+        slot_frame[n%2] = n;
+        ctx_valid[n%2] = 1;
+        m_frames++;
+        m_req_since = -1;
+      end else if (m_configured && m_req_since >= 0) begin
+        n = m_frames;
+        if (n < 2 || happened(f_done[ANGLE][n-2])) begin
+          ready = m_req_since;
+          if (n >= 2 && f_done[ANGLE][n-2] + 1 > ready) ready = f_done[ANGLE][n-2] + 1;
+          if (m_configured_at + 1 > ready) ready = m_configured_at + 1;
+          if (cycle > ready + 2)
+            fail($sformatf("frame %0d not admitted although its slot is free", n));
+        end else begin
+          cov_admit_stall++;
+        end
+      end
+
+      // End of acquisition
+      if (acq.done) begin
+        n = slot_frame[acq.done_slot];
+        if (!in_flight(n) || f_acq[n] >= 0) begin
+          fail("testbench: acquisition done for no frame");
+        end else begin
+          f_acq[n]   = cycle;
+          f_abort[n] = acq.done_aborted;
+        end
+      end
+
+      // Stage starts and dones
+      for (int x = 0; x < 3; x++) begin
+        n = st_next[x];
+        if (st_start[x]) begin
+          ready = stage_ready_at(x, n);
+          if (st_busy[x]) fail($sformatf("stage %0d started while busy", x));
+          if (ready < 0 || ready >= cycle) begin
+            fail($sformatf("stage %0d started frame %0d before its conditions held", x, n));
+          end
+          if (st_frame[x] !== 16'(n) || st_slot[x] !== 1'(n % 2) || st_aborted[x] !== f_abort[n]) begin
+            fail($sformatf(
+                 "stage %0d start frame %0d slot %0d aborted %0b, expected %0d %0d %0b",
+                 x,
+                 st_frame[x],
+                 st_slot[x],
+                 st_aborted[x],
+                 n,
+                 n % 2,
+                 f_abort[n]
+                 ));
+          end
+          if (f_abort[n]) cov_aborted_stages++;
+          f_start[x][n] = cycle;
+          st_busy[x] = 1;
+          st_next[x]++;
+        end else if (!st_busy[x]) begin
+          ready = stage_ready_at(x, n);
+          if (ready >= 0 && cycle > ready + 2)
+            fail($sformatf("stage %0d stalled on frame %0d ready %0d adm %0d", x, n, ready, f_adm[n]
+                 ));
+        end
+        if (st_done[x] && st_busy[x]) begin
+          f_done[x][st_next[x]-1] = cycle;
+          st_busy[x] = 0;
+        end
+      end
+
+      // Frame status, counters, error and interrupt status
+      for (int s = 0; s < 2; s++) begin
+        if (admit && (m_frames - 1) % 2 == s) m_fstat[s] = '0;
+        if ((evt.line_abort && evt.line_abort_slot == 1'(s)) ||
+            (acq.done && acq.done_aborted && acq.done_slot == 1'(s)))
+          m_fstat[s].aborted = 1;
+        if (evt.tile_read_error && evt.tile_read_error_slot == 1'(s))
+          m_fstat[s].tile_read_error = 1;
+        if ((evt.rc_write_error && evt.rc_write_error_slot == 1'(s)) ||
+            (evt.dc_write_error && evt.dc_write_error_slot == 1'(s)))
+          m_fstat[s].cube_write_error = 1;
+        if (evt.range_overflow && evt.range_overflow_slot == 1'(s)) begin
+          m_fstat[s].range_overflow = 1;
+          if (m_fstat[s].range_overflow_count != 16'hFFFF) m_fstat[s].range_overflow_count++;
+        end
+        if (evt.doppler_overflow && evt.doppler_overflow_slot == 1'(s)) begin
+          m_fstat[s].doppler_overflow = 1;
+          if (m_fstat[s].doppler_overflow_count != 16'hFFFF) m_fstat[s].doppler_overflow_count++;
+        end
+      end
+
+      m_cnt[C_FRAMES] += 32'(admit);
+      m_cnt[C_ABORTS] += 32'(evt.line_abort);
+      m_cnt[C_STALL] += 32'(evt.stall);
+      m_cnt[C_DISCARD] += 32'(evt.discard);
+      m_cnt[C_INTERFERENCE] += 32'(evt.interference);
+      m_cnt[C_LINES] += 32'(evt.line_done);
+      m_cnt[C_RANGE_SAT] += 32'(evt.range_overflow);
+      m_cnt[C_DOPPLER_SAT] += 32'(evt.doppler_overflow);
+      m_cnt[C_RING_ERRORS] += 32'(evt.ring_write_error);
+      m_cnt[C_SNAP_ERRORS] += 32'(evt.snap_read_error);
+      m_cnt[C_FRAMES_DONE] += 32'(evt.frame_done);
+
+      err_set = {
+        evt.list_overflow,
+        evt.doppler_overflow,
+        evt.range_overflow,
+        evt.owner_refused,
+        evt.snap_read_error,
+        evt.ring_write_error,
+        evt.rc_write_error || evt.dc_write_error,
+        evt.tile_read_error,
+        evt.line_abort
+      };
+      irq_set = {
+        evt.ring_full, |(err_set & ~m_err), evt.line_abort, evt.frame_done, evt.records_irq
+      };
+
+      // Register writes
+      if (wr_ok) begin
+        case (a)
+          A_IRQ_STATUS: begin
+            if (|(apb.pwdata[4:0] & bm[4:0] & irq_set)) cov_w1c_vs_event++;
+            m_irq &= ~(apb.pwdata[4:0] & bm[4:0]);
+          end
+          A_ERR_STATUS: begin
+            if (|(apb.pwdata[8:0] & bm[8:0] & err_set)) cov_w1c_vs_event++;
+            m_err &= ~(apb.pwdata[8:0] & bm[8:0]);
+          end
+          A_CLIP_FLAGS: m_clip &= ~(apb.pwdata[15:0] & bm[15:0]);
+          A_CTRL: begin
+            m_reg[a[15:2]] = merged & 32'h2;
+            if (merged[0] && !armed_now) begin
+              m_armed = 1;
+              if (!m_configured) m_configured_at = cycle;
+              m_configured = 1;
+            end
+          end
+          A_TBL_DATA: begin
+            exp_tbl = 1;
+            exp_tbl_id = reg_value(A_TBL_SEL) [2:0];
+            exp_tbl_set = reg_value(A_TBL_SEL) [8];
+            exp_tbl_index = reg_value(A_TBL_INDEX) [15:0];
+            exp_tbl_data = apb.pwdata & bm;
+            m_reg[A_TBL_INDEX[15:2]] = 32'(16'(exp_tbl_index + 16'd1));
+          end
+          default: m_reg[a[15:2]] = merged & info.mask;
+        endcase
+      end
+
+      m_irq  = m_irq | irq_set;
+      m_err  = m_err | err_set;
+      m_clip = m_clip | evt.clip;
+
+      // Angle hold as seen by the start decision of this cycle
+      if (hold_now) begin
+        m_hold_zero_since = cycle + 1;
+      end
+      m_hold_prev = hold_now;
+    end
+  end

@@ -1,0 +1,598 @@
+// Test steps of the control unit
+
+  task automatic reset_block(input int cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (cycles) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_cycles(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic wait_idle(input int limit);
+    int waited = 0;
+    @(negedge clk);
+    #3;
+    while ((frames_to_send > 0 || st_busy[0] || st_busy[1] || st_busy[2] ||
+            acq_queue.size() > 0 || in_flight(
+      slot_frame[0]
+    ) || in_flight(
+      slot_frame[1]
+    )) && waited < limit) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= limit) fail("frames did not drain");
+  endtask
+
+  // Read every register and compare with the reset value
+  task automatic check_reset_values();
+    for (int a = 0; a < 'h160; a += 4) begin
+      reg_info_t info = reg_info(16'(a));
+      logic [31:0] rdata;
+      apb_read(16'(a), rdata, info.mapped ? 0 : 1);
+      if (info.mapped && !(a >= 'h80 && a <= 'hA8) && a != 'h8 && a != 'h30 && rdata !== info.reset) begin
+        fail($sformatf("reset value of 0x%03h is 0x%08h, expected 0x%08h", a, rdata, info.reset));
+      end
+    end
+  endtask
+
+  task automatic step_first_cycle_access();
+    $display("-- access in the first cycle after reset");
+
+    // Setup in the last reset cycle, access phase in the first cycle after it
+    @(negedge clk);
+    rst_n = 1'b0;
+    apb.psel = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite = 1'b0;
+    apb.paddr = A_ID;
+    @(negedge clk);
+    rst_n = 1'b1;
+    apb.penable = 1'b1;
+    #1;
+    if (apb.pready !== 1'b1) fail("PREADY low in the first cycle after reset");
+    if (apb.prdata !== 32'h4D52_0100 || apb.pslverr !== 1'b0)
+      fail("ID read in the first cycle after reset");
+    @(negedge clk);
+    apb.psel = 1'b0;
+    apb.penable = 1'b0;
+
+    // A write held through reset lands after it on the reset state
+    @(negedge clk);
+    rst_n = 1'b0;
+    fork
+      apb_write(A_IRQ_ENABLE, 32'h15, 4'hF, 0);
+      begin
+        wait_cycles(4);
+        rst_n = 1'b1;
+      end
+    join
+    apb_expect(A_IRQ_ENABLE, 32'h15);
+    apb_write(A_IRQ_ENABLE, 32'h0, 4'hF, 0);
+  endtask
+
+  task automatic step_reset_values();
+    logic [15:0] unmapped[8] = '{
+      16'h044,
+      16'h07C,
+      16'h0B0,
+      16'h0FC,
+      16'h160,
+      16'h200,
+      16'h1000,
+      16'hFFFC
+    };
+    $display("-- reset values and unmapped addresses");
+    check_reset_values();
+    foreach (unmapped[i]) begin
+      logic [31:0] rdata;
+      apb_read(unmapped[i], rdata, 1);
+      apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1);
+    end
+    // Byte offsets are ignored
+    apb_expect(16'h002, 32'h4D52_0100);
+  endtask
+
+  task automatic step_read_only();
+    logic [15:0] read_only[4] = '{A_ID, A_STATUS, A_FRAME_NEXT, A_RING_HEAD};
+    $display("-- writes to read-only registers");
+    foreach (read_only[i]) begin
+      apb_write(read_only[i], $urandom, 4'hF, 1);
+    end
+    for (int a = A_CNT_FIRST; a <= A_CNT_LAST; a += 4) begin
+      apb_write(16'(a), $urandom, 4'($urandom), 1);
+    end
+    apb_expect(A_ID, 32'h4D52_0100);
+  endtask
+
+  // Random values and strobes into every writable register, before any commit
+  task automatic step_read_write();
+    logic [15:0] rw[$];
+    $display("-- read and write with byte strobes");
+    rw = '{
+      A_CTRL,
+      A_IRQ_ENABLE,
+      A_COAL_COUNT,
+      A_COAL_TIMEOUT,
+      A_RING_BASE_LO,
+      A_RING_BASE_HI,
+      A_RING_TAIL,
+      A_TBL_SEL,
+      A_TBL_INDEX
+    };
+    for (int a = A_N_TX; a <= A_DC_BASE1_HI; a += 4) rw.push_back(16'(a));
+    for (int round = 0; round < 6; round++) begin
+      foreach (rw[i]) begin
+        logic [31:0] value = $urandom;
+        logic [ 3:0] strb = 4'($urandom);
+        if (rw[i] == A_CTRL) value[0] = 1'b0;
+        apb_write(rw[i], value, strb, 0);
+        apb_expect(rw[i], read_view(rw[i]));
+      end
+    end
+
+    // Ring size limits
+    for (int v = 0; v < 32; v++) begin
+      apb_write(A_RING_SIZE, 32'(v), 4'hF, (v >= 4 && v <= 16) ? 0 : 1);
+      apb_expect(A_RING_SIZE, read_view(A_RING_SIZE));
+    end
+    apb_write(A_RING_SIZE, 32'h1F, 4'h0, 0);
+    apb_write(A_RING_SIZE, 32'd6, 4'hF, 0);
+    apb_expect(A_RING_SIZE, 32'd6);
+
+    // Back to the reset values for the following steps
+    apb_write(A_RING_SIZE, 32'd4, 4'hF, 0);
+    foreach (rw[i]) begin
+      apb_write(rw[i], reg_info(rw[i]).reset, 4'hF, 0);
+    end
+    apb_write(A_IRQ_ENABLE, 32'h0, 4'hF, 0);
+    check_reset_values();
+  endtask
+
+  task automatic table_burst(input int id, input bit set, input int first, input int count,
+                             input int expect_err);
+    apb_write(A_TBL_SEL, 32'(id) | (32'(set) << 8), 4'hF, 0);
+    apb_write(A_TBL_INDEX, 32'(first), 4'hF, 0);
+    for (int i = 0; i < count; i++) begin
+      apb_write(A_TBL_DATA, $urandom, 4'($urandom), expect_err);
+    end
+  endtask
+
+  task automatic step_tables();
+    $display("-- table writes with auto-increment");
+    for (int id = 0; id <= 4; id++) begin
+      for (int set = 0; set < 2; set++) begin
+        int words = table_words_exp(id);
+        table_burst(id, set, 0, 3, 0);
+        table_burst(id, set, words - 2, 2, 0);
+        apb_expect(A_TBL_INDEX, 32'(words));
+        apb_write(A_TBL_DATA, 32'h1234_5678, 4'hF, 1);
+        apb_expect(A_TBL_INDEX, 32'(words));
+      end
+    end
+    apb_expect(A_TBL_DATA, 32'h0);
+
+    $display("-- table ID 7 and large tables without hold");
+    table_burst(7, 0, 0, 2, 1);
+    table_burst(5, 0, 0, 2, 1);
+    table_burst(6, 1, 0, 2, 1);
+
+    $display("-- large tables under hold with the angle stage idle");
+    apb_write(A_CTRL, 32'h2, 4'hF, 0);
+    table_burst(5, 0, 0, 4, 0);
+    table_burst(5, 1, DIRECTION_WORDS_EXP - 1, 1, 0);
+    apb_write(A_TBL_DATA, 32'h0, 4'hF, 1);
+    table_burst(6, 0, PAIR_WORDS_EXP - 2, 2, 0);
+    apb_expect(A_TBL_INDEX, 32'h0);
+    apb_write(A_CTRL, 32'h0, 4'hF, 0);
+    table_burst(6, 0, 0, 1, 1);
+  endtask
+
+  task automatic write_geometry(input int ntx, input int nloop, input int nsamp, input int nrange,
+                                input int expect_err = 0);
+    apb_write(A_N_TX, 32'(ntx), 4'hF, expect_err);
+    apb_write(A_N_LOOP, 32'(nloop), 4'hF, expect_err);
+    apb_write(A_N_SAMP, 32'(nsamp), 4'hF, expect_err);
+    apb_write(A_N_RANGE, 32'(nrange), 4'hF, expect_err);
+  endtask
+
+  task automatic step_commit();
+    int bad[8][4] = '{
+      '{0, 8, 16, 16},
+      '{13, 8, 16, 16},
+      '{4, 0, 16, 16},
+      '{4, 129, 16, 16},
+      '{4, 8, 15, 16},
+      '{4, 8, 258, 16},
+      '{4, 8, 16, 0},
+      '{4, 8, 16, 257}
+    };
+    $display("-- commits of bad geometry");
+    foreach (bad[i]) begin
+      write_geometry(bad[i][0], bad[i][1], bad[i][2], bad[i][3]);
+      apb_write(A_CTRL, 32'h1, 4'hF, 1);
+      apb_expect(A_STATUS, 32'h0);
+    end
+    // A commit bit without its byte strobe is no commit
+    write_geometry(4, 8, 16, 16);
+    apb_write(A_CTRL, 32'h1, 4'h2, 0);
+    apb_expect(A_STATUS, 32'h0);
+
+    $display("-- commit, armed set and ring registers");
+    apb_write(A_RING_BASE_LO, 32'h1234_5600, 4'hF, 0);
+    apb_write(A_RING_BASE_HI, 32'h5A, 4'hF, 0);
+    apb_write(A_RING_SIZE, 32'd8, 4'hF, 0);
+    apb_write(A_RECIP_NS, 32'd4096, 4'hF, 0);
+    apb_write(A_TABLE_SET, 32'd1, 4'hF, 0);
+    apb_write(A_RC_BASE0_LO, 32'h1000_0000, 4'hF, 0);
+    apb_write(A_RC_BASE1_LO, 32'h2000_0000, 4'hF, 0);
+    apb_write(A_DC_BASE0_LO, 32'h3000_0000, 4'hF, 0);
+    apb_write(A_DC_BASE1_LO, 32'h4000_0000, 4'hF, 0);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    apb_expect(A_STATUS, 32'h3);
+    apb_write(A_N_TX, 32'd5, 4'hF, 1);
+    apb_write(A_CFAR_SCALE, 32'd5, 4'h1, 1);
+    apb_expect(A_N_TX, 32'd4);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    apb_write(A_RING_BASE_LO, 32'h0, 4'hF, 1);
+    apb_write(A_RING_BASE_HI, 32'h0, 4'hF, 1);
+    apb_write(A_RING_SIZE, 32'd5, 4'hF, 1);
+    apb_expect(A_RING_SIZE, 32'd8);
+    apb_write(A_RING_TAIL, 32'h55, 4'hF, 0);
+    apb_write(A_CTRL, 32'h0, 4'hF, 0);
+    apb_expect(A_STATUS, 32'h3);
+  endtask
+
+  // Frames flow with random stage times while software reads and writes
+  task automatic run_frames(input int count, input int apb_ops);
+    frames_to_send = count;
+    ingest_auto = 1;
+    fork
+      begin
+        // Sample after the model so that it has seen the admission
+        while (frames_to_send > 0) begin
+          @(negedge clk);
+          #3;
+          if (acq.grant) frames_to_send--;
+        end
+      end
+      begin
+        for (int i = 0; i < apb_ops && frames_to_send > 0; i++) begin
+          random_apb_op();
+        end
+      end
+    join
+    ingest_auto = 0;
+  endtask
+
+  task automatic random_apb_op();
+    int kind = $urandom_range(9, 0);
+    logic [31:0] rdata;
+    case (kind)
+      0, 1: apb_read(A_STATUS, rdata);
+      2: apb_read(16'(A_CNT_FIRST + 4 * $urandom_range(10, 0)), rdata);
+      3: apb_write(16'(A_N_TX + 4 * $urandom_range(7, 4)), $urandom, 4'($urandom));
+      4: apb_write(A_TABLE_SET, 32'($urandom_range(1, 0)), 4'hF);
+      5: apb_write(A_CTRL, 32'h1, 4'hF);
+      6: begin
+        apb_write(A_TBL_SEL, 32'($urandom_range(4, 0)) | (32'($urandom_range(1, 0)) << 8), 4'hF);
+        apb_write(A_TBL_INDEX, 32'($urandom_range(8, 0)), 4'hF);
+        apb_write(A_TBL_DATA, $urandom, 4'hF);
+      end
+      7: apb_write(A_IRQ_STATUS, $urandom, 4'($urandom));
+      8: apb_write(A_ERR_STATUS, $urandom, 4'($urandom));
+      default: apb_read(A_IRQ_STATUS, rdata);
+    endcase
+  endtask
+
+  task automatic step_frames();
+    logic [31:0] rdata;
+    $display("-- four frames on one commit");
+    run_frames(4, 0);
+    wait_idle(5000);
+    apb_expect(A_FRAME_NEXT, 32'd4);
+    apb_expect(A_CNT_FIRST, 32'd4);
+
+    $display("-- geometry change at an odd frame");
+    run_frames(1, 0);
+    while (m_frames < 5) @(negedge clk);
+    write_geometry(8, 64, 128, 128);
+    apb_write(A_RECIP_NS, 32'd512, 4'hF, 0);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    run_frames(4, 0);
+    wait_idle(5000);
+    if (f_ctx[5].n_tx !== 4'd8 || f_ctx[8].n_tx !== 4'd8 || f_ctx[4].n_tx !== 4'd4) begin
+      fail("geometry change did not take effect at frame 5");
+    end
+
+    $display("-- frames with aborts, slow angle stages and random register traffic");
+    abort_percent   = 25;
+    stage_delay_max = '{40, 8, 200};
+    ingest_gap_max  = 4;
+    events_random   = 1;
+    run_frames(30, 1000);
+    wait_idle(20000);
+    events_random = 0;
+    ev_drive = '0;
+    abort_percent = 0;
+    stage_delay_max = '{30, 10, 60};
+    ingest_gap_max = 20;
+  endtask
+
+  // Drive a frame start so that its admission falls in a chosen access phase
+  task automatic admit_during_write(input logic [15:0] addr, input logic [31:0] value,
+                                    input int expect_err);
+    logic [31:0] rdata;
+    logic err;
+    @(negedge clk);
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b1;
+    apb.paddr   = addr;
+    apb.pwdata  = value;
+    apb.pstrb   = 4'hF;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    manual_req  = 1'b1;
+    acq.req     = 1'b1;
+    #1;
+    if (acq.grant !== 1'b1) fail("admission did not fall in the access phase");
+    if (apb.pslverr !== expect_err[0])
+      fail($sformatf("write 0x%03h in the admission cycle: PSLVERR %0b", addr, apb.pslverr));
+    @(negedge clk);
+    manual_req  = 1'b0;
+    acq.req     = 1'b0;
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+    rdata       = '0;
+    err         = 0;
+  endtask
+
+  // Let one frame take an armed set so that the pending set is writable
+  task automatic disarm();
+    if (m_armed) begin
+      run_frames(1, 0);
+      wait_idle(5000);
+    end
+  endtask
+
+  task automatic step_same_cycle();
+    logic [31:0] rdata;
+    $display("-- pending write in the admission cycle while armed");
+    disarm();
+    write_geometry(2, 16, 32, 32);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    admit_during_write(A_N_TX, 32'd3, 1);
+    wait_idle(5000);
+    apb_expect(A_N_TX, 32'd2);
+    if (f_ctx[m_frames-1].n_tx !== 4'd2) fail("admission did not take the armed set");
+
+    $display("-- commit in the admission cycle");
+    apb_write(A_N_TX, 32'd6, 4'hF, 0);
+    admit_during_write(A_CTRL, 32'h1, 0);
+    apb_read(A_STATUS, rdata, 0);
+    if (!m_armed) fail("commit in the admission cycle did not arm");
+    if (f_ctx[m_frames-1].n_tx !== 4'd2)
+      fail("commit in the admission cycle changed that admission");
+    wait_idle(5000);
+    run_frames(1, 0);
+    wait_idle(5000);
+    if (f_ctx[m_frames-1].n_tx !== 4'd6)
+      fail($sformatf(
+           "armed set not taken by the following admission: frame %0d n_tx %0d armed %0b",
+           m_frames - 1,
+           f_ctx[m_frames-1].n_tx,
+           m_armed
+           ));
+
+    $display("-- pending write in the admission cycle while not armed");
+    admit_during_write(A_N_TX, 32'd7, 0);
+    wait_idle(5000);
+    apb_expect(A_N_TX, 32'd7);
+    if (f_ctx[m_frames-1].n_tx !== 4'd6) fail("unarmed write changed the admitted set");
+
+    $display("-- table write in the admission cycle of a frame naming its set");
+    apb_write(A_TABLE_SET, 32'd0, 4'hF, 0);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    apb_write(A_TBL_SEL, 32'h0, 4'hF, 0);
+    apb_write(A_TBL_INDEX, 32'd5, 4'hF, 0);
+    stage_delay_max = '{200, 10, 60};
+    admit_during_write(A_TBL_DATA, 32'hCAFE, 0);
+    apb_write(A_TBL_DATA, 32'hBEEF, 4'hF, 1);
+    apb_write(A_TBL_SEL, 32'h100, 4'hF, 0);
+    apb_write(A_TBL_DATA, 32'hBEEF, 4'hF, 0);
+    wait_idle(5000);
+    apb_write(A_TBL_SEL, 32'h0, 4'hF, 0);
+    apb_write(A_TBL_DATA, 32'hBEEF, 4'hF, 0);
+    stage_delay_max = '{30, 10, 60};
+  endtask
+
+  task automatic step_angle_hold();
+    logic [31:0] rdata;
+    $display("-- angle hold stops angle starts");
+    apb_write(A_CTRL, 32'h2, 4'hF, 0);
+    run_frames(2, 0);
+    wait_cycles(600);
+    if (st_busy[ANGLE] || busy_view(ANGLE)) fail("angle stage started under hold");
+    apb_read(A_STATUS, rdata, 0);
+    if (rdata[5] !== 1'b0) fail("ANGLE_BUSY under hold");
+    table_burst(5, 0, 0, 2, 0);
+    table_burst(6, 0, 10, 2, 0);
+    apb_write(A_CTRL, 32'h0, 4'hF, 0);
+
+    $display("-- large-table write while an angle stage runs");
+    stage_delay_max = '{30, 10, 400};
+    stage_delay_min = '{0, 0, 300};
+    while (!st_busy[ANGLE]) @(negedge clk);
+    apb_write(A_CTRL, 32'h2, 4'hF, 0);
+    table_burst(5, 0, 0, 1, 1);
+    apb_read(A_STATUS, rdata, 0);
+    if (rdata[5] !== 1'b1) fail("ANGLE_BUSY low while the stage runs");
+    apb_write(A_CTRL, 32'h0, 4'hF, 0);
+    wait_idle(10000);
+
+    // With detection fixed at three cycles its done falls in cycle s + 4 after
+    // a start in cycle s, and the angle start decision in cycle s + 5
+    $display("-- hold set in the cycle of the angle start decision");
+    stage_delay_max = '{30, 3, 60};
+    stage_delay_min = '{0, 3, 0};
+    for (int early = 0; early < 2; early++) begin
+      int angle_before = st_next[ANGLE];
+      run_frames(1, 0);
+      do begin
+        @(negedge clk);
+        #2;
+      end while (!st_start[DETECT]);
+      wait_cycles(early ? 2 : 3);
+      apb_write(A_CTRL, 32'h2, 4'hF, 0);
+      wait_cycles(4);
+      if (early == 0 && st_next[ANGLE] == angle_before)
+        fail("hold set with the start decision stopped the stage");
+      if (early == 1 && st_next[ANGLE] != angle_before)
+        fail("hold set before the start decision did not stop the stage");
+      apb_write(A_CTRL, 32'h0, 4'hF, 0);
+      wait_idle(5000);
+    end
+    stage_delay_max = '{30, 10, 60};
+    stage_delay_min = '{0, 0, 0};
+  endtask
+
+  // Drive one set of events for one cycle, optionally with a W1C write in the same cycle
+  task automatic pulse_events(input events_t e);
+    @(negedge clk);
+    ev_drive = e;
+    @(negedge clk);
+    ev_drive = '0;
+  endtask
+
+  task automatic step_interrupts();
+    events_t e;
+    logic [31:0] rdata;
+    $display("-- interrupt status, enable and W1C");
+    apb_write(A_IRQ_STATUS, 32'h1F, 4'hF, 0);
+    apb_write(A_ERR_STATUS, 32'h1FF, 4'hF, 0);
+    apb_write(A_IRQ_ENABLE, 32'h1F, 4'hF, 0);
+    apb_expect(A_IRQ_STATUS, 32'h0);
+
+    e = '0;
+    e.records_irq = 1;
+    pulse_events(e);
+    apb_expect(A_IRQ_STATUS, 32'h1);
+    if (irq !== 1'b1) fail("irq low with RECORDS enabled");
+    apb_write(A_IRQ_ENABLE, 32'h1E, 4'hF, 0);
+    if (irq !== 1'b0) fail("irq high with RECORDS disabled");
+    apb_write(A_IRQ_STATUS, 32'h1, 4'hF, 0);
+    apb_expect(A_IRQ_STATUS, 32'h0);
+
+    // ERROR on a 0 to 1 change only
+    e = '0;
+    e.snap_read_error = 1;
+    pulse_events(e);
+    apb_expect(A_ERR_STATUS, 32'h10);
+    apb_expect(A_IRQ_STATUS, 32'h8);
+    apb_write(A_IRQ_STATUS, 32'h8, 4'hF, 0);
+    pulse_events(e);
+    apb_expect(A_IRQ_STATUS, 32'h0);
+
+    // Clear and event in the same cycle: the event wins
+    $display("-- W1C against events in the same cycle");
+    for (int i = 0; i < 40; i++) begin
+      fork
+        apb_write(i % 2 ? A_ERR_STATUS : A_IRQ_STATUS, 32'h1FF, 4'hF, 0);
+        begin
+          wait_cycles(2);
+          e = $bits(events_t)'({$urandom, $urandom});
+          e.clip = '0;
+          ev_drive = e;
+          @(negedge clk);
+          ev_drive = '0;
+        end
+      join
+      apb_read(A_IRQ_STATUS, rdata, 0);
+      apb_read(A_ERR_STATUS, rdata, 0);
+    end
+    fork
+      apb_write(A_CLIP_FLAGS, 32'hFFFF, 4'h3, 0);
+      begin
+        wait_cycles(2);
+        ev_drive.clip = 16'h8001;
+        @(negedge clk);
+        ev_drive = '0;
+      end
+    join
+    apb_expect(A_CLIP_FLAGS, 32'h8001);
+    apb_write(A_CLIP_FLAGS, 32'h8001, 4'h1, 0);
+    apb_expect(A_CLIP_FLAGS, 32'h8000);
+
+    $display("-- counter read in its update cycle");
+    fork
+      apb_read(16'(A_CNT_FIRST + 4 * C_LINES), rdata, 0);
+      begin
+        wait_cycles(2);
+        ev_drive.line_done = 1;
+        @(negedge clk);
+        ev_drive = '0;
+      end
+    join
+
+    $display("-- overflow counts saturate");
+    @(negedge clk);
+    ev_drive.doppler_overflow = 1;
+    ev_drive.doppler_overflow_slot = 1'b1;
+    ev_drive.range_overflow = 1;
+    ev_drive.range_overflow_slot = 1'b0;
+    repeat (65540) @(negedge clk);
+    ev_drive = '0;
+    @(negedge clk);
+    if (cfg.fstat[1].doppler_overflow_count !== 16'hFFFF)
+      fail("Doppler overflow count did not saturate");
+    if (cfg.fstat[0].range_overflow_count !== 16'hFFFF)
+      fail("range overflow count did not saturate");
+    apb_write(A_IRQ_ENABLE, 32'h0, 4'hF, 0);
+  endtask
+
+  task automatic step_reset_traffic();
+    bit stop_traffic = 0;
+    $display("-- reset in mid-traffic");
+    abort_percent = 20;
+    events_random = 1;
+    frames_to_send = 20;
+    ingest_auto = 1;
+    fork
+      begin
+        while (!stop_traffic) random_apb_op();
+      end
+      begin
+        wait_cycles($urandom_range(1500, 300));
+        stop_traffic = 1;
+      end
+    join
+
+    // Reset with frames and events in flight and a write held in its access phase
+    fork
+      apb_write(A_IRQ_ENABLE, 32'h1F, 4'hF, 0);
+      begin
+        wait_cycles(1);
+        rst_n = 1'b0;
+        events_random = 0;
+        ev_drive = '0;
+        ring_head_drive = '0;
+        ingest_auto = 0;
+        frames_to_send = 0;
+        wait_cycles(3);
+        rst_n = 1'b1;
+      end
+    join
+    abort_percent = 0;
+    apb_expect(A_IRQ_ENABLE, 32'h1F);
+    apb_write(A_IRQ_ENABLE, 32'h0, 4'hF, 0);
+    check_reset_values();
+    write_geometry(3, 4, 8, 8);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    run_frames(3, 0);
+    wait_idle(5000);
+    apb_expect(A_FRAME_NEXT, 32'd3);
+  endtask

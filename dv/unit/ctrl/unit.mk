@@ -1,0 +1,29 @@
+# Control unit: lint of the unit alone and its testbench
+
+UNIT_TESTS += test-ctrl
+
+CTRL_BUILD := $(BUILD)/ctrl
+CTRL_SEEDS := $(shell cat dv/tests/cases/ctrl_seeds.txt)
+CTRL_LINT_F := rtl/pkg/mrs_pkg.sv rtl/if/mrs_hs_if.sv rtl/if/mrs_stage_if.sv \
+               rtl/if/mrs_acq_if.sv rtl/if/mrs_cfg_if.sv rtl/if/mrs_tbl_if.sv \
+               rtl/if/mrs_evt_if.sv rtl/if/mrs_apb_if.sv -f rtl/ctrl/ctrl.f \
+               dv/unit/ctrl/mrs_ctrl_lint_top.sv
+
+.PHONY: lint-ctrl test-ctrl
+
+lint-ctrl:
+	@echo "== lint-ctrl: verilator -Wall and slang"
+	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(CTRL_LINT_F) --top-module mrs_ctrl_lint_top
+	$(SLANG) -q $(CTRL_LINT_F) --top mrs_ctrl_lint_top
+
+$(CTRL_BUILD)/Vtb_ctrl: rtl/ctrl/*.sv rtl/ctrl/*.f rtl/pkg/mrs_pkg.sv rtl/if/*.sv dv/unit/ctrl/*
+	@mkdir -p $(CTRL_BUILD)
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps -f dv/unit/ctrl/tb.f --top-module tb_ctrl \
+	  --Mdir $(CTRL_BUILD) -o Vtb_ctrl >$(CTRL_BUILD)/build.log 2>&1 || \
+	  (tail -40 $(CTRL_BUILD)/build.log; exit 1)
+
+test-ctrl: lint-ctrl $(CTRL_BUILD)/Vtb_ctrl
+	@for seed in $(CTRL_SEEDS); do \
+	  echo "== test-ctrl: seed $$seed"; \
+	  $(CTRL_BUILD)/Vtb_ctrl $(filter-out +verilator+seed+%,$(VL_RUN)) +verilator+seed+$$seed +seed=$$seed || exit 1; \
+	done

@@ -1,0 +1,742 @@
+// Point-cloud writer testbench
+
+module tb_pcw;
+  import mrs_pkg::*;
+
+  logic   clk = 1'b0;
+  logic   rst_n = 1'b0;
+  longint cycle = 0;
+  int     errors = 0;
+
+  always #5 clk = !clk;
+
+  mrs_cfg_if cfg ();
+  mrs_stage_if angle_stage ();
+  mrs_wr_if ring_wr ();
+  mrs_evt_if evt ();
+
+  mrs_hs_if #(
+    .W($bits(mrs_meta_t))
+  ) meta (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
+    .W($bits(mrs_bf_res_t))
+  ) bf_res (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
+    .W($bits(mrs_dml1_res_t))
+  ) dml1_res (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
+    .W($bits(mrs_dml2_res_t))
+  ) dml2_res (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+
+  mrs_pcw u_dut (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg        (cfg),
+    .angle_stage(angle_stage),
+    .meta       (meta),
+    .bf_res     (bf_res),
+    .dml1_res   (dml1_res),
+    .dml2_res   (dml2_res),
+    .ring_wr    (ring_wr),
+    .evt        (evt)
+  );
+
+  task automatic fail(input string msg);
+    errors++;
+    $display("[%0t] ERROR: %s", $time, msg);
+    if (errors > 20) begin
+      $display("FAIL: too many errors");
+      $fatal(1);
+    end
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Frame scenarios and the expected ring entries, from the specification
+  // ---------------------------------------------------------------------------
+
+  typedef struct {
+    logic [7:0]  range_bin;
+    logic [6:0]  doppler;
+    logic [8:0]  snr;
+    logic [15:0] noise;
+    bit          read_error;
+    logic [2:0]  el_beam;
+    logic [7:0]  el_frac;
+    logic [8:0]  beam_snr;
+    logic [5:0]  az_beam;
+    logic [7:0]  index;
+    logic [7:0]  frac;
+    bit          edge_hit;
+    bit          requested;
+    bit          capped;
+    bit          two;
+    logic [7:0]  index_a;
+    logic [7:0]  index_b;
+  } det_t;
+
+  typedef struct {
+    int         frame;
+    bit         slot;
+    bit         aborted;
+    mrs_fstat_t fstat;
+    int         total;
+    int         drops;
+    det_t       dets[$];
+  } frame_t;
+
+  // One expected entry. A summary is completed when its write is seen.
+  typedef struct {
+    bit           summary;
+    int           frame_index;
+    logic [255:0] data;
+  } entry_t;
+
+  frame_t frames         [$];
+  entry_t expected       [$];
+  int     failed_of_frame[int];
+
+  function automatic logic [255:0] record_bits(input frame_t f, input int seq, input det_t d);
+    logic [255:0] e = '0;
+    bit two = d.requested && d.two && !d.read_error;
+    logic [7:0] flags = '0;
+    e[15:0]  = 16'(f.frame);
+    e[28:16] = 13'(seq);
+    e[31:30] = 2'd1;
+    e[39:32] = d.range_bin;
+    e[46:40] = d.doppler;
+    e[49:48] = two ? 2'd2 : 2'd1;
+    flags[0] = d.edge_hit && !two && !d.read_error;
+    flags[1] = d.read_error;
+    flags[2] = d.requested;
+    flags[3] = d.capped;
+    flags[4] = f.fstat.range_overflow || f.fstat.doppler_overflow;
+    flags[5] = f.fstat.tile_read_error;
+    e[63:56] = flags;
+    if (!d.read_error) begin
+      e[71:64]   = two ? d.index_a : d.index;
+      e[79:72]   = (two || d.edge_hit) ? 8'd0 : d.frac;
+      e[87:80]   = two ? d.index_b : 8'd0;
+      e[98:96]   = d.el_beam;
+      e[111:104] = d.el_frac;
+      e[120:112] = d.beam_snr;
+    end
+    e[136:128] = d.snr;
+    e[159:144] = d.noise;
+    return e;
+  endfunction
+
+  function automatic logic [255:0] summary_bits(input frame_t f, input int failed);
+    logic [255:0] e = '0;
+    int n = f.dets.size();
+    int requests = 0;
+    int read_errors = 0;
+    bit capped = 0;
+    logic [7:0] flags = '0;
+    foreach (f.dets[i]) begin
+      requests += f.dets[i].requested;
+      read_errors += f.dets[i].read_error;
+      capped |= f.dets[i].capped;
+    end
+    flags[0] = f.aborted || f.fstat.aborted;
+    flags[1] = f.fstat.tile_read_error;
+    flags[2] = f.fstat.cube_write_error;
+    flags[3] = f.fstat.range_overflow;
+    flags[4] = f.fstat.doppler_overflow;
+    flags[5] = f.drops != 0;
+    flags[6] = capped;
+    flags[7] = read_errors != 0;
+    e[15:0] = 16'(f.frame);
+    e[28:16] = 13'(n);
+    e[31:30] = 2'd2;
+    e[44:32] = 13'(n);
+    e[63:48] = 16'(f.total);
+    e[79:64] = 16'(f.drops);
+    e[95:80] = 16'(failed);
+    e[108:96] = 13'(requests);
+    e[119:112] = flags;
+    e[143:128] = f.fstat.range_overflow_count;
+    e[159:144] = f.fstat.doppler_overflow_count;
+    e[175:160] = 16'(read_errors);
+    return e;
+  endfunction
+
+  int pct_requested = 30;
+  int pct_read_error = 10;
+
+  function automatic det_t random_det();
+    det_t d;
+    d.range_bin = 8'($urandom);
+    d.doppler = 7'($urandom);
+    d.snr = 9'($urandom);
+    d.noise = 16'($urandom);
+    d.read_error = $urandom_range(99, 0) < pct_read_error;
+    d.el_beam = 3'($urandom);
+    d.el_frac = 8'($urandom);
+    d.beam_snr = 9'($urandom);
+    d.az_beam = 6'($urandom);
+    d.index = 8'($urandom);
+    d.frac = 8'($urandom);
+    d.edge_hit = $urandom_range(9, 0) == 0;
+    d.requested = $urandom_range(99, 0) < pct_requested;
+    d.capped = !d.requested && $urandom_range(9, 0) == 0;
+    d.two = 1'($urandom);
+    d.index_a = 8'($urandom);
+    d.index_b = 8'($urandom);
+    return d;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Result sources with random gaps
+  // ---------------------------------------------------------------------------
+
+  mrs_meta_t     meta_q       [$];
+  mrs_bf_res_t   bf_q         [$];
+  mrs_dml1_res_t dml1_q       [$];
+  mrs_dml2_res_t dml2_q       [$];
+  int            gap_pct = 50;
+
+  task automatic queue_frame(input frame_t f);
+    foreach (f.dets[i]) begin
+      det_t d = f.dets[i];
+      mrs_meta_t m = '0;
+      mrs_bf_res_t b;
+      mrs_dml1_res_t r1;
+      mrs_dml2_res_t r2;
+      m.det.range = d.range_bin;
+      m.det.doppler = d.doppler;
+      m.det.snr = d.snr;
+      m.det.noise = d.noise;
+      m.read_error = d.read_error;
+      m.total = 16'($urandom);
+      m.drops = 16'($urandom);
+      meta_q.push_back(m);
+      b.az_beam  = d.az_beam;
+      b.el_beam  = d.el_beam;
+      b.el_frac  = d.el_frac;
+      b.beam_snr = d.beam_snr;
+      bf_q.push_back(b);
+      r1.index = d.index;
+      r1.frac = d.frac;
+      r1.edge_hit = d.edge_hit;
+      r1.requested = d.requested;
+      r1.capped = d.capped;
+      dml1_q.push_back(r1);
+      if (d.requested) begin
+        r2.two = d.two;
+        r2.index_a = d.index_a;
+        r2.index_b = d.index_b;
+        dml2_q.push_back(r2);
+      end
+    end
+    begin
+      mrs_meta_t m = '0;
+      m.is_end = 1'b1;
+      m.det = $bits(mrs_det_t)'({$urandom, $urandom});
+      m.read_error = 1'($urandom);
+      m.total = 16'(f.total);
+      m.drops = 16'(f.drops);
+      meta_q.push_back(m);
+    end
+  endtask
+
+  // Each source offers its head with random gaps and holds it until taken. The
+  // handshake is sampled in the middle of the cycle that it completes.
+  `define TB_SOURCE(port, queue) \
+  initial begin \
+    bit taken; \
+    taken = 1'b0; \
+    port.valid = 1'b0; \
+    port.data = '0; \
+    forever begin \
+      @(negedge clk); \
+      if (taken) void'(queue.pop_front()); \
+      if (!rst_n) begin \
+        port.valid = 1'b0; \
+      end else if (!(port.valid && !taken)) begin \
+        if (queue.size() > 0 && $urandom_range(99, 0) >= gap_pct) begin \
+          port.valid = 1'b1; \
+          port.data = queue[0]; \
+        end else begin \
+          port.valid = 1'b0; \
+          port.data = '0; \
+        end \
+      end \
+      #2; \
+      taken = port.valid && port.ready && rst_n; \
+    end \
+  end
+
+  `TB_SOURCE(meta, meta_q)
+  `TB_SOURCE(bf_res, bf_q)
+  `TB_SOURCE(dml1_res, dml1_q)
+  `TB_SOURCE(dml2_res, dml2_q)
+
+  // ---------------------------------------------------------------------------
+  // Memory engine with random acceptance, in-order responses and errors
+  // ---------------------------------------------------------------------------
+
+  int ready_pct = 70;
+  int latency_min = 1;
+  int latency_max = 20;
+  int error_pct = 10;
+  int max_outstanding = 0;
+
+  typedef struct {
+    longint due;
+    bit     error;
+  } rsp_t;
+
+  int     req_seen = 0;
+  int     data_seen = 0;
+  rsp_t   rsp_q               [$];
+  bit     rsp_summary_flags   [$];
+  int     rsp_frame           [$];
+  longint last_due = 0;
+  int     responses = 0;
+
+  // ---------------------------------------------------------------------------
+  // Software consumer
+  // ---------------------------------------------------------------------------
+
+  int     consume_pct = 30;
+  bit     consumer_paused = 0;
+
+  initial begin
+    cfg.ring_tail = '0;
+    forever begin
+      @(negedge clk);
+      if (!rst_n) begin
+        cfg.ring_tail = '0;
+      end else if (!consumer_paused && cfg.ring_tail != evt.ring_head && $urandom_range(
+          99, 0
+        ) < consume_pct) begin
+        cfg.ring_tail = cfg.ring_tail + 32'($urandom_range(evt.ring_head - cfg.ring_tail, 1));
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Sequencer stand-in
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    angle_stage.start = 1'b0;
+    angle_stage.frame = '0;
+    angle_stage.slot = 1'b0;
+    angle_stage.aborted = 1'b0;
+    cfg.fstat[0] = '0;
+    cfg.fstat[1] = '0;
+    cfg.ctx[0] = '0;
+    cfg.ctx[1] = '0;
+    cfg.configured = 1'b1;
+    cfg.rc_owner[0] = OWNER_FREE;
+    cfg.rc_owner[1] = OWNER_FREE;
+    cfg.dc_owner[0] = OWNER_FREE;
+    cfg.dc_owner[1] = OWNER_FREE;
+    cfg.ring_base = '0;
+    cfg.ring_size_log = 5'd4;
+    cfg.coal_count = 16'd1;
+    cfg.coal_timeout = '0;
+  end
+
+  int frames_started = 0;
+  int frames_done = 0;
+
+  task automatic run_frame(input frame_t f);
+    int index = frames.size();
+    frames.push_back(f);
+    foreach (f.dets[i]) entry_is_summary.push_back(0);
+    entry_is_summary.push_back(1);
+    foreach (f.dets[i]) begin
+      entry_t e;
+      e.summary = 0;
+      e.frame_index = index;
+      e.data = record_bits(f, i, f.dets[i]);
+      expected.push_back(e);
+    end
+    begin
+      entry_t e;
+      e.summary = 1;
+      e.frame_index = index;
+      e.data = '0;
+      expected.push_back(e);
+    end
+    failed_of_frame[index] = 0;
+
+    // Frame status is settled before the angle stage starts
+    @(negedge clk);
+    cfg.fstat[f.slot] = f.fstat;
+    angle_stage.frame = 16'(f.frame);
+    angle_stage.slot = f.slot;
+    angle_stage.aborted = f.aborted;
+    angle_stage.start = 1'b1;
+    @(negedge clk);
+    angle_stage.start = 1'b0;
+    frames_started++;
+
+    // Results may arrive at any time after the start
+    repeat ($urandom_range(5, 0)) @(negedge clk);
+    queue_frame(f);
+    while (frames_done < frames_started) @(negedge clk);
+    repeat ($urandom_range(10, 0)) @(negedge clk);
+  endtask
+
+  function automatic frame_t make_frame(input int number, input int count, input bit aborted);
+    frame_t f;
+    f.frame = number;
+    f.slot = 1'(number);
+    f.aborted = aborted;
+    f.fstat = $bits(mrs_fstat_t)'({$urandom, $urandom});
+    f.fstat.aborted = aborted ? 1'($urandom) : 1'b0;
+    f.drops = ($urandom_range(3, 0) == 0) ? $urandom_range(500, 1) : 0;
+    f.total = count + f.drops;
+    for (int i = 0; i < count; i++) f.dets.push_back(random_det());
+    return f;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Checks at every cycle, sampled after the drivers of the falling edge
+  // ---------------------------------------------------------------------------
+
+  longint tail_prev;
+  bit     summary_rsp_prev;
+  bit     error_rsp_prev;
+  bit     fire_prev;
+  int     coal_pending;
+  longint coal_oldest;
+  int     req_issued = 0;
+  bit     req_valid_prev;
+  bit     data_valid_prev;
+  int     full_cycles = 0;
+  int     full_wait = 0;
+  int     records_irqs = 0;
+  int     timeout_irqs = 0;
+  int     outstanding;
+  int     cov_pairs = 0;
+  int     cov_edges = 0;
+  int     cov_read_errors = 0;
+  int     cov_capped = 0;
+  int     cov_aborted = 0;
+  int     cov_failed = 0;
+  int     cov_drops = 0;
+
+  // Records whose inputs the writer has taken, and records it has issued
+  int     records_taken = 0;
+  int     records_issued = 0;
+  bit     entry_is_summary    [$];
+  bit     summary_owed = 0;
+
+  always @(negedge clk) begin
+    #2;
+    if (!rst_n) begin
+      req_seen  = 0;
+      data_seen = 0;
+      rsp_q.delete();
+      responses = 0;
+      coal_pending = 0;
+      fire_prev = 0;
+      summary_rsp_prev = 0;
+      error_rsp_prev = 0;
+      req_valid_prev = 0;
+      data_valid_prev = 0;
+      tail_prev = 0;
+      rsp_summary_flags.delete();
+      rsp_frame.delete();
+    end else begin
+      bit     rsp;
+      bit     rsp_error;
+      bit     rsp_summary;
+      bit     fire;
+      int     threshold;
+      longint size;
+      cycle++;
+      size = longint'(1) << cfg.ring_size_log;
+
+      // Head, error and done pulses follow the responses by one cycle
+      if (evt.ring_head !== 32'(responses))
+        fail($sformatf("RING_HEAD %0d, expected %0d", evt.ring_head, responses));
+      if (evt.ring_write_error !== error_rsp_prev) fail("ring_write_error pulse");
+      if (evt.frame_done !== summary_rsp_prev) fail("frame_done pulse");
+      if (angle_stage.done !== summary_rsp_prev) fail("angle_stage.done pulse");
+      if (evt.records_irq !== fire_prev)
+        fail($sformatf("records_irq %0b, expected %0b", evt.records_irq, fire_prev));
+      if (summary_rsp_prev) frames_done++;
+
+      // A request that appears for entry k was issued in the cycle before
+      if (ring_wr.req_valid && !req_valid_prev) begin
+        if (ring_wr.req.entry !== 16'(longint'(req_issued) % size)) begin
+          fail($sformatf("entry index %0d, expected %0d", ring_wr.req.entry, req_issued % size));
+        end
+        if (longint'(req_issued) - tail_prev >= size) begin
+          fail($sformatf(
+               "entry %0d issued with tail %0d and %0d entries", req_issued, tail_prev, size));
+        end
+        if (ring_wr.req.slot !== 1'b0 || ring_wr.req.tag !== '0) fail("request fields");
+      end
+
+      // Ring full: raised only without room, and whenever an entry waits without room
+      if (evt.ring_full && longint'(req_issued) - tail_prev < size) fail("ring_full with room");
+      if (evt.ring_full && records_taken == records_issued && !summary_owed)
+        fail("ring_full with no entry waiting");
+      if (records_taken > records_issued && longint'(req_issued) - tail_prev >= size) begin
+        full_wait++;
+        if (full_wait > 3 && !evt.ring_full) fail("ring_full low while the writer waits for room");
+      end else begin
+        full_wait = 0;
+      end
+      if (evt.ring_full) full_cycles++;
+
+      // Request and data handshakes
+      if (ring_wr.req_valid && ring_wr.req_ready) begin
+        req_seen++;
+      end
+      if (ring_wr.data_valid && ring_wr.data_ready) begin
+        entry_t e;
+        if (expected.size() == 0) begin
+          fail("write with no entry expected");
+        end else begin
+          e = expected.pop_front();
+          if (e.summary)
+            e.data = summary_bits(frames[e.frame_index], failed_of_frame[e.frame_index]);
+          if (!ring_wr.data_last) fail("data beat without last");
+          if (ring_wr.data !== e.data) begin
+            fail($sformatf(
+                 "entry %0d of frame %0d:\n  got      %h\n  expected %h",
+                 data_seen,
+                 frames[e.frame_index].frame,
+                 ring_wr.data,
+                 e.data
+                 ));
+          end
+          data_seen++;
+          if (!e.summary) begin
+            cov_pairs += (e.data[49:48] == 2'd2);
+            cov_edges += e.data[56];
+            cov_read_errors += e.data[57];
+            cov_capped += e.data[59];
+          end else begin
+            cov_aborted += e.data[112];
+            cov_failed += (e.data[95:80] != 0);
+            cov_drops += e.data[117];
+          end
+          rsp_q.push_back('{due: 0, error: $urandom_range(99, 0) < error_pct});
+          rsp_q[$].due = cycle + $urandom_range(latency_max, latency_min);
+          if (rsp_q[$].due <= last_due) rsp_q[$].due = last_due + 1;
+          last_due = rsp_q[$].due;
+          // Remember whether this write is a record, for the failed count
+          rsp_summary_flags.push_back(e.summary);
+          rsp_frame.push_back(e.frame_index);
+        end
+      end
+
+      // Response of this cycle, only once both the request and the data are in
+      rsp = ring_wr.rsp_valid;
+      rsp_error = ring_wr.rsp_error;
+      rsp_summary = 0;
+      if (rsp) begin
+        rsp_summary = rsp_summary_flags.pop_front();
+        if (rsp_error && !rsp_summary) failed_of_frame[rsp_frame[0]]++;
+        void'(rsp_frame.pop_front());
+        responses++;
+      end
+
+      // Coalescing rule
+      threshold = (cfg.coal_count == 0) ? 1 : int'(cfg.coal_count);
+      fire = 0;
+      if (coal_pending + (rsp && !rsp_summary) >= threshold) begin
+        fire = 1;
+      end
+      if (coal_pending > 0 && cfg.coal_timeout != 0 && cycle - coal_oldest >= cfg.coal_timeout) begin
+        fire = 1;
+        timeout_irqs++;
+      end
+      if (fire) records_irqs++;
+      if (coal_pending == 0 && rsp && !rsp_summary) coal_oldest = cycle;
+      coal_pending += (rsp && !rsp_summary);
+      if (fire || rsp_summary) coal_pending = 0;
+
+      fire_prev = fire;
+      summary_rsp_prev = rsp && rsp_summary;
+      error_rsp_prev = rsp && rsp_error;
+
+      outstanding = data_seen - responses;
+      if (outstanding > max_outstanding) max_outstanding = outstanding;
+
+      // Count the records the writer now owes
+      if (meta.valid && meta.ready && !meta.data[$bits(mrs_meta_t)-1]) records_taken++;
+      if (meta.valid && meta.ready && meta.data[$bits(mrs_meta_t)-1]) summary_owed = 1;
+      if (ring_wr.req_valid && !req_valid_prev) begin
+        if (!entry_is_summary[req_issued]) records_issued++;
+        if (entry_is_summary[req_issued]) summary_owed = 0;
+        req_issued++;
+      end
+      req_valid_prev = ring_wr.req_valid && !ring_wr.req_ready;
+      data_valid_prev = ring_wr.data_valid && !ring_wr.data_ready;
+      tail_prev = cfg.ring_tail;
+    end
+  end
+
+  // Drive the engine's readies and responses for the next cycle
+  initial begin
+    forever begin
+      @(negedge clk);
+      if (rst_n) begin
+        ring_wr.req_ready = $urandom_range(99, 0) < ready_pct;
+        ring_wr.data_ready = $urandom_range(99, 0) < ready_pct;
+        ring_wr.rsp_valid = 1'b0;
+        ring_wr.rsp_error = 1'b0;
+        ring_wr.rsp_tag = 4'($urandom);
+        if (rsp_q.size() > 0 && rsp_q[0].due <= cycle + 1 && req_seen > responses) begin
+          ring_wr.rsp_valid = 1'b1;
+          ring_wr.rsp_error = rsp_q[0].error;
+          void'(rsp_q.pop_front());
+        end
+      end else begin
+        ring_wr.req_ready = 1'b0;
+        ring_wr.data_ready = 1'b0;
+        ring_wr.rsp_valid = 1'b0;
+        ring_wr.rsp_error = 1'b0;
+        ring_wr.rsp_tag = '0;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Test steps
+  // ---------------------------------------------------------------------------
+
+  int frame_number = 0;
+
+  task automatic run_frames(input int count, input int max_dets, input int pct_aborted);
+    for (int i = 0; i < count; i++) begin
+      bit aborted = $urandom_range(99, 0) < pct_aborted;
+      frame_t f = make_frame(frame_number, aborted ? 0 : $urandom_range(max_dets, 0), aborted);
+      run_frame(f);
+      frame_number++;
+    end
+  endtask
+
+  task automatic wait_drained();
+    int waited = 0;
+    while ((expected.size() > 0 || data_seen != responses) && waited < 100000) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 100000) fail("ring writes did not drain");
+  endtask
+
+  initial begin
+    int seed = 1;
+    int irqs_before;
+    longint start_cycle;
+    void'($value$plusargs("seed=%d", seed));
+    process::self().srandom(seed);
+    $display("tb_pcw: seed %0d", seed);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+
+    $display("-- records and summaries with backpressure on every port");
+    run_frames(12, 12, 15);
+
+    $display("-- write errors and failed-write counts");
+    error_pct = 40;
+    run_frames(8, 20, 0);
+    error_pct = 10;
+
+    $display("-- ring full stall and resume");
+    cfg.ring_size_log = 5'd4;
+    fork
+      run_frames(3, 40, 0);
+      begin
+        repeat (3) begin
+          consumer_paused = 1;
+          repeat ($urandom_range(600, 200)) @(negedge clk);
+          consumer_paused = 0;
+          repeat ($urandom_range(200, 50)) @(negedge clk);
+        end
+      end
+    join
+    if (full_cycles == 0) fail("the ring never filled");
+
+    $display("-- coalescing by count");
+    cfg.coal_count   = 16'd5;
+    cfg.coal_timeout = '0;
+    run_frames(4, 30, 0);
+    cfg.coal_count = 16'd0;
+    run_frames(2, 10, 0);
+
+    $display("-- coalescing by timeout");
+    irqs_before = timeout_irqs;
+    cfg.coal_count = 16'd1000;
+    cfg.coal_timeout = 24'd40;
+    gap_pct = 90;
+    run_frames(4, 20, 0);
+    cfg.coal_count   = 16'd4;
+    cfg.coal_timeout = 24'd15;
+    run_frames(4, 20, 0);
+    gap_pct = 50;
+    if (timeout_irqs == irqs_before) fail("no RECORDS interrupt from the timeout");
+
+    $display("-- pipelined writes");
+    cfg.coal_count = 16'd1;
+    cfg.coal_timeout = '0;
+    cfg.ring_size_log = 5'd10;
+    ready_pct = 100;
+    gap_pct = 0;
+    latency_min = 60;
+    latency_max = 60;
+    consume_pct = 100;
+    error_pct = 0;
+    max_outstanding = 0;
+    start_cycle = cycle;
+    run_frames(1, 0, 0);
+    begin
+      frame_t f = make_frame(frame_number, 200, 0);
+      start_cycle = cycle;
+      run_frame(f);
+      frame_number++;
+    end
+    $display("   200 records in %0d cycles, up to %0d writes outstanding", cycle - start_cycle,
+             max_outstanding);
+    if (max_outstanding < 16) fail("writes are not pipelined");
+    if (cycle - start_cycle > 2 * 200 + 200) fail("record rate below one per two cycles");
+
+    wait_drained();
+    $display(
+      "frames %0d, entries %0d, RECORDS interrupts %0d (%0d by timeout), ring-full cycles %0d",
+      frame_number, data_seen, records_irqs, timeout_irqs, full_cycles);
+    $display(
+      "coverage: pairs %0d, edges %0d, read errors %0d, capped %0d, aborted frames %0d, summaries with failed writes %0d, with drops %0d",
+      cov_pairs, cov_edges, cov_read_errors, cov_capped, cov_aborted, cov_failed, cov_drops);
+    if (cov_pairs == 0 || cov_edges == 0 || cov_read_errors == 0 || cov_capped == 0 ||
+        cov_aborted == 0 || cov_failed == 0 || cov_drops == 0) begin
+      fail("a required case was not reached");
+    end
+    if (errors != 0) begin
+      $display("FAIL: %0d errors", errors);
+      $fatal(1);
+    end
+    $display("PASS: tb_pcw");
+    $finish;
+  end
+
+  initial begin
+    #100ms;
+    $display("FAIL: timeout");
+    $fatal(1);
+  end
+
+endmodule

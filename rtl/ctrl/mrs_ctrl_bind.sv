@@ -1,0 +1,37 @@
+// Checker binds of the control unit
+
+bind mrs_ctrl_seq mrs_ctrl_seq_chk u_seq_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .configured   (configured),
+  .armed        (armed),
+  .angle_hold   (angle_hold),
+  .grant        (acq.grant),
+  .grant_frame  (acq.frame),
+  .grant_slot   (acq.slot),
+  .acq_done     (acq.done),
+  .acq_done_slot(acq.done_slot),
+  .in_flight    (in_flight_q),
+  .acq_finished (acq_done_q),
+  .start        ({angle_stage.start, detect_stage.start, doppler_stage.start}),
+  .busy         ({angle_busy_q, detect_busy_q, doppler_busy_q}),
+  .done         ({angle_stage.done, detect_stage.done, doppler_stage.done}),
+  .frame        ({angle_stage.frame, detect_stage.frame, doppler_stage.frame}),
+  .slot         ({angle_stage.slot, detect_stage.slot, doppler_stage.slot}),
+  .aborted      ({angle_stage.aborted, detect_stage.aborted, doppler_stage.aborted}),
+  .rc_owner     (rc_owner_q),
+  .dc_owner     (dc_owner_q)
+);
+
+bind mrs_ctrl mrs_ctrl_regs_chk u_regs_chk (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .psel      (apb.psel),
+  .penable   (apb.penable),
+  .pready    (apb.pready),
+  .pslverr   (apb.pslverr),
+  .tbl_wr    (tbl.wr),
+  .irq       (irq),
+  .irq_status(irq_status),
+  .irq_enable(irq_enable)
+);

@@ -1,0 +1,131 @@
+// Register map of the control unit
+
+package mrs_ctrl_pkg;
+  import mrs_pkg::*;
+
+  // Word address from byte address bits 15:2
+  localparam int unsigned REG_ADDR_W = APB_ADDR_W - 2;
+
+  typedef logic [REG_ADDR_W-1:0] mrs_reg_addr_t;
+
+  function automatic mrs_reg_addr_t reg_word(input int unsigned byte_offset);
+    return REG_ADDR_W'(byte_offset >> 2);
+  endfunction
+
+  // Control and status
+  localparam mrs_reg_addr_t REG_ID = reg_word('h000);
+  localparam mrs_reg_addr_t REG_CTRL = reg_word('h004);
+  localparam mrs_reg_addr_t REG_STATUS = reg_word('h008);
+  localparam mrs_reg_addr_t REG_IRQ_STATUS = reg_word('h00C);
+  localparam mrs_reg_addr_t REG_IRQ_ENABLE = reg_word('h010);
+  localparam mrs_reg_addr_t REG_ERR_STATUS = reg_word('h014);
+  localparam mrs_reg_addr_t REG_FRAME_NEXT = reg_word('h018);
+  localparam mrs_reg_addr_t REG_COAL_COUNT = reg_word('h01C);
+  localparam mrs_reg_addr_t REG_COAL_TIMEOUT = reg_word('h020);
+  localparam mrs_reg_addr_t REG_RING_BASE_LO = reg_word('h024);
+  localparam mrs_reg_addr_t REG_RING_BASE_HI = reg_word('h028);
+  localparam mrs_reg_addr_t REG_RING_SIZE = reg_word('h02C);
+  localparam mrs_reg_addr_t REG_RING_HEAD = reg_word('h030);
+  localparam mrs_reg_addr_t REG_RING_TAIL = reg_word('h034);
+  localparam mrs_reg_addr_t REG_TBL_SEL = reg_word('h038);
+  localparam mrs_reg_addr_t REG_TBL_INDEX = reg_word('h03C);
+  localparam mrs_reg_addr_t REG_TBL_DATA = reg_word('h040);
+
+  // Counters, one word each from CNT_FRAMES upwards
+  localparam mrs_reg_addr_t REG_CNT_FIRST = reg_word('h080);
+  localparam mrs_reg_addr_t REG_CLIP_FLAGS = reg_word('h0AC);
+
+  localparam int unsigned CNT_FRAMES = 0;
+  localparam int unsigned CNT_ABORTS = 1;
+  localparam int unsigned CNT_STALL = 2;
+  localparam int unsigned CNT_DISCARD = 3;
+  localparam int unsigned CNT_INTERFERENCE = 4;
+  localparam int unsigned CNT_LINES = 5;
+  localparam int unsigned CNT_RANGE_SAT = 6;
+  localparam int unsigned CNT_DOPPLER_SAT = 7;
+  localparam int unsigned CNT_RING_ERRORS = 8;
+  localparam int unsigned CNT_SNAP_ERRORS = 9;
+  localparam int unsigned CNT_FRAMES_DONE = 10;
+  localparam int unsigned CNT_NUM = 11;
+  localparam int unsigned CNT_W = 32;
+  localparam int unsigned CNT_INDEX_W = $clog2(CNT_NUM);
+
+  // Pending configuration
+  localparam mrs_reg_addr_t REG_N_TX = reg_word('h100);
+  localparam mrs_reg_addr_t REG_N_LOOP = reg_word('h104);
+  localparam mrs_reg_addr_t REG_N_SAMP = reg_word('h108);
+  localparam mrs_reg_addr_t REG_N_RANGE = reg_word('h10C);
+  localparam mrs_reg_addr_t REG_RECIP_NS = reg_word('h110);
+  localparam mrs_reg_addr_t REG_RANGE_SHIFT = reg_word('h114);
+  localparam mrs_reg_addr_t REG_DOPPLER_SHIFT = reg_word('h118);
+  localparam mrs_reg_addr_t REG_TABLE_SET = reg_word('h11C);
+  localparam mrs_reg_addr_t REG_CFAR_CTRL = reg_word('h120);
+  localparam mrs_reg_addr_t REG_CFAR_SCALE = reg_word('h124);
+  localparam mrs_reg_addr_t REG_DML_TAU1 = reg_word('h128);
+  localparam mrs_reg_addr_t REG_DML_TAU_NOISE = reg_word('h12C);
+  localparam mrs_reg_addr_t REG_DML_TAU2 = reg_word('h130);
+  localparam mrs_reg_addr_t REG_DML_REQ_CAP = reg_word('h134);
+  localparam mrs_reg_addr_t REG_INTF_CTRL = reg_word('h138);
+  localparam mrs_reg_addr_t REG_INTF_THRESHOLD = reg_word('h13C);
+  localparam mrs_reg_addr_t REG_RC_BASE0_LO = reg_word('h140);
+  localparam mrs_reg_addr_t REG_RC_BASE0_HI = reg_word('h144);
+  localparam mrs_reg_addr_t REG_RC_BASE1_LO = reg_word('h148);
+  localparam mrs_reg_addr_t REG_RC_BASE1_HI = reg_word('h14C);
+  localparam mrs_reg_addr_t REG_DC_BASE0_LO = reg_word('h150);
+  localparam mrs_reg_addr_t REG_DC_BASE0_HI = reg_word('h154);
+  localparam mrs_reg_addr_t REG_DC_BASE1_LO = reg_word('h158);
+  localparam mrs_reg_addr_t REG_DC_BASE1_HI = reg_word('h15C);
+
+  // Fixed values
+  localparam logic [31:0] BLOCK_ID = 32'h4D52_0100;
+
+  // CTRL fields
+  localparam int unsigned CTRL_COMMIT = 0;
+  localparam int unsigned CTRL_ANGLE_HOLD = 1;
+
+  // STATUS fields
+  localparam int unsigned ST_CONFIGURED = 0;
+  localparam int unsigned ST_ARMED = 1;
+  localparam int unsigned ST_ACQ_BUSY = 2;
+  localparam int unsigned ST_DOPPLER_BUSY = 3;
+  localparam int unsigned ST_DETECT_BUSY = 4;
+  localparam int unsigned ST_ANGLE_BUSY = 5;
+  localparam int unsigned ST_RING_FULL = 6;
+  localparam int unsigned ST_SET0_IN_USE = 7;
+  localparam int unsigned ST_SET1_IN_USE = 8;
+  localparam int unsigned ST_RC0_OWNER = 16;
+  localparam int unsigned ST_RC1_OWNER = 18;
+  localparam int unsigned ST_DC0_OWNER = 20;
+  localparam int unsigned ST_DC1_OWNER = 22;
+
+  // TBL_SEL fields
+  localparam int unsigned TBL_SEL_SET = 8;
+
+  // Ring base register LO holds address bits 31:5
+  localparam int unsigned RING_BASE_LSB = $clog2(RING_ENTRY_BYTES);
+
+  // Table lengths in words
+  localparam int unsigned TBL_WORDS_W = TBL_INDEX_W + 1;
+  localparam int unsigned RANGE_WINDOW_WORDS = 256;
+  localparam int unsigned DOPPLER_WINDOW_WORDS = 128;
+  localparam int unsigned PHASE_STEP_WORDS = 12;
+  localparam int unsigned CHANNEL_MAP_WORDS = 72;
+  localparam int unsigned CALIBRATION_WORDS = 192;
+
+  // Geometry limits
+  localparam int unsigned N_TX_MIN = 1;
+  localparam int unsigned N_LOOP_MIN = 1;
+  localparam int unsigned N_SAMP_MIN = 2;
+  localparam int unsigned N_RANGE_MIN = 2;
+
+  // Reset values of the pending set
+  localparam logic [31:0] CFAR_CTRL_RESET = 32'h1208_4110;
+  localparam logic [7:0] RANGE_SHIFT_RESET = 8'hFE;
+  localparam logic [6:0] DOPPLER_SHIFT_RESET = 7'h3F;
+  localparam logic [15:0] CFAR_SCALE_RESET = 16'h0A00;
+  localparam logic [15:0] DML_TAU1_RESET = 16'd1311;
+  localparam logic [15:0] DML_TAU_NOISE_RESET = 16'd342;
+  localparam logic [15:0] DML_TAU2_RESET = 16'd16384;
+  localparam logic [12:0] DML_REQ_CAP_RESET = 13'd2048;
+
+endpackage

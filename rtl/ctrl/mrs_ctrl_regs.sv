@@ -1,0 +1,420 @@
+// Control register file
+
+module mrs_ctrl_regs
+  import mrs_pkg::*;
+  import mrs_ctrl_pkg::*;
+(
+  input logic            clk,
+  input logic            rst_n,
+        mrs_apb_if.slave apb,
+        mrs_tbl_if.ctrl  tbl,
+
+  // Sequencer and writer state
+  input logic               admit,
+  input logic [        1:0] set_in_use,
+  input logic               angle_busy,
+  input logic [       31:0] status_flags,
+  input logic [FRAME_W-1:0] frame_next,
+  input logic [       31:0] ring_head,
+
+  // Event status and counters
+  input  logic [  IRQ_W-1:0]            irq_status,
+  input  logic [  ERR_W-1:0]            err_status,
+  input  logic [   N_RX-1:0]            clip_flags,
+  input  logic [CNT_NUM-1:0][CNT_W-1:0] counters,
+  output logic [  IRQ_W-1:0]            irq_clear,
+  output logic [  ERR_W-1:0]            err_clear,
+  output logic [   N_RX-1:0]            clip_clear,
+  output logic [  IRQ_W-1:0]            irq_enable,
+
+  // Configuration
+  output mrs_cfg_t                              pending,
+  output logic                                  armed,
+  output logic                                  configured,
+  output logic                                  angle_hold,
+  output logic     [AXI_ADDR_W-1:RING_BASE_LSB] ring_base,
+  output logic     [                       4:0] ring_size_log,
+  output logic     [                      31:0] ring_tail,
+  output logic     [                      15:0] coal_count,
+  output logic     [                      23:0] coal_timeout
+);
+
+  // Large-table lengths, 256 vectors x 16 bit planes x 2 halves of direction
+  // bits, and 32,768 pair entries of two words
+  localparam int unsigned DIRECTION_WORDS = 8_192;
+  localparam int unsigned PAIR_WORDS = 65_536;
+
+  localparam logic [4:0] RING_SIZE_RESET = 5'(RING_SIZE_LOG_MIN);
+
+  // Reset view of the pending set
+  function automatic mrs_cfg_t pending_reset();
+    mrs_cfg_t value;
+    value                    = '0;
+    value.n_tx               = 4'(N_TX_MAX);
+    value.n_loop             = 8'(N_LOOP_MAX);
+    value.n_samp             = 9'(N_SAMP_MAX);
+    value.n_range            = 9'(N_RANGE_MAX);
+    value.recip_ns           = 16'd256;
+    value.range_shift        = RANGE_SHIFT_RESET;
+    value.doppler_shift      = DOPPLER_SHIFT_RESET;
+    value.table_set          = 1'b0;
+    value.cfar_os            = CFAR_CTRL_RESET[0];
+    value.cfar_guard_range   = CFAR_CTRL_RESET[5:4];
+    value.cfar_guard_doppler = CFAR_CTRL_RESET[9:8];
+    value.cfar_train_range   = CFAR_CTRL_RESET[15:12];
+    value.cfar_train_doppler = CFAR_CTRL_RESET[19:16];
+    value.cfar_os_k          = CFAR_CTRL_RESET[28:24];
+    value.cfar_scale         = CFAR_SCALE_RESET;
+    value.dml_tau1           = DML_TAU1_RESET;
+    value.dml_tau_noise      = DML_TAU_NOISE_RESET;
+    value.dml_tau2           = DML_TAU2_RESET;
+    value.dml_req_cap        = DML_REQ_CAP_RESET;
+    value.intf_enable        = 1'b0;
+    value.intf_threshold     = 32'hFFFF_FFFF;
+    value.intf_taper         = 4'd0;
+    return value;
+  endfunction
+
+  // Length of a table in words, zero for an unknown ID
+  function automatic logic [TBL_WORDS_W-1:0] table_words(input logic [TBL_ID_W-1:0] id);
+    case (id)
+      TBL_RANGE_WINDOW:   return TBL_WORDS_W'(RANGE_WINDOW_WORDS);
+      TBL_DOPPLER_WINDOW: return TBL_WORDS_W'(DOPPLER_WINDOW_WORDS);
+      TBL_PHASE_STEP:     return TBL_WORDS_W'(PHASE_STEP_WORDS);
+      TBL_CHANNEL_MAP:    return TBL_WORDS_W'(CHANNEL_MAP_WORDS);
+      TBL_CALIBRATION:    return TBL_WORDS_W'(CALIBRATION_WORDS);
+      TBL_DIRECTION:      return TBL_WORDS_W'(DIRECTION_WORDS);
+      TBL_PAIR:           return TBL_WORDS_W'(PAIR_WORDS);
+      default:            return '0;
+    endcase
+  endfunction
+
+  // Stored registers
+  mrs_cfg_t                                   pending_q;
+  logic                                       armed_q;
+  logic                                       configured_q;
+  logic                                       angle_hold_q;
+  logic          [                 IRQ_W-1:0] irq_enable_q;
+  logic          [                      15:0] coal_count_q;
+  logic          [                      23:0] coal_timeout_q;
+  logic          [AXI_ADDR_W-1:RING_BASE_LSB] ring_base_q;
+  logic          [                       4:0] ring_size_q;
+  logic          [                      31:0] ring_tail_q;
+  logic          [              TBL_ID_W-1:0] tbl_id_q;
+  logic                                       tbl_set_q;
+  logic          [           TBL_INDEX_W-1:0] tbl_index_q;
+
+  // Access decode
+  mrs_reg_addr_t                              addr;
+  logic          [           CNT_INDEX_W-1:0] counter_index;
+  logic                                       access;
+  logic                                       write;
+  logic          [                      31:0] byte_mask;
+  logic          [                      31:0] read_view;
+  logic          [                      31:0] merged;
+  logic                                       mapped;
+  logic                                       read_only;
+  logic                                       in_pending;
+  logic                                       is_ring_setup;
+  logic                                       commit;
+  logic                                       geometry_ok;
+  logic                                       ring_size_ok;
+  logic                                       table_large;
+  logic                                       table_refused;
+  logic                                       refused;
+  logic                                       write_ok;
+
+  assign addr = apb.paddr[APB_ADDR_W-1:2];
+  assign counter_index = CNT_INDEX_W'(addr - REG_CNT_FIRST);
+  assign access = apb.psel && apb.penable && rst_n;
+  assign write = access && apb.pwrite;
+  assign byte_mask = {{8{apb.pstrb[3]}}, {8{apb.pstrb[2]}}, {8{apb.pstrb[1]}}, {8{apb.pstrb[0]}}};
+
+  // Read view of the addressed register
+  always_comb begin
+    read_view = '0;
+    mapped    = 1'b1;
+    read_only = 1'b0;
+    case (addr)
+      REG_ID: begin
+        read_view = BLOCK_ID;
+        read_only = 1'b1;
+      end
+      REG_CTRL:           read_view[CTRL_ANGLE_HOLD] = angle_hold_q;
+      REG_STATUS: begin
+        read_view                = status_flags;
+        read_view[ST_CONFIGURED] = configured_q;
+        read_view[ST_ARMED]      = armed_q;
+        read_only                = 1'b1;
+      end
+      REG_IRQ_STATUS:     read_view[IRQ_W-1:0] = irq_status;
+      REG_IRQ_ENABLE:     read_view[IRQ_W-1:0] = irq_enable_q;
+      REG_ERR_STATUS:     read_view[ERR_W-1:0] = err_status;
+      REG_FRAME_NEXT: begin
+        read_view[FRAME_W-1:0] = frame_next;
+        read_only              = 1'b1;
+      end
+      REG_COAL_COUNT:     read_view[15:0] = coal_count_q;
+      REG_COAL_TIMEOUT:   read_view[23:0] = coal_timeout_q;
+      REG_RING_BASE_LO:   read_view[31:RING_BASE_LSB] = ring_base_q[31:RING_BASE_LSB];
+      REG_RING_BASE_HI:   read_view[AXI_ADDR_W-33:0] = ring_base_q[AXI_ADDR_W-1:32];
+      REG_RING_SIZE:      read_view[4:0] = ring_size_q;
+      REG_RING_HEAD: begin
+        read_view = ring_head;
+        read_only = 1'b1;
+      end
+      REG_RING_TAIL:      read_view = ring_tail_q;
+      REG_TBL_SEL: begin
+        read_view[TBL_ID_W-1:0] = tbl_id_q;
+        read_view[TBL_SEL_SET]  = tbl_set_q;
+      end
+      REG_TBL_INDEX:      read_view[TBL_INDEX_W-1:0] = tbl_index_q;
+      REG_TBL_DATA:       read_view = '0;
+      REG_CLIP_FLAGS:     read_view[N_RX-1:0] = clip_flags;
+      REG_N_TX:           read_view[3:0] = pending_q.n_tx;
+      REG_N_LOOP:         read_view[7:0] = pending_q.n_loop;
+      REG_N_SAMP:         read_view[8:0] = pending_q.n_samp;
+      REG_N_RANGE:        read_view[8:0] = pending_q.n_range;
+      REG_RECIP_NS:       read_view[15:0] = pending_q.recip_ns;
+      REG_RANGE_SHIFT:    read_view[7:0] = pending_q.range_shift;
+      REG_DOPPLER_SHIFT:  read_view[6:0] = pending_q.doppler_shift;
+      REG_TABLE_SET:      read_view[0] = pending_q.table_set;
+      REG_CFAR_CTRL: begin
+        read_view[0]     = pending_q.cfar_os;
+        read_view[5:4]   = pending_q.cfar_guard_range;
+        read_view[9:8]   = pending_q.cfar_guard_doppler;
+        read_view[15:12] = pending_q.cfar_train_range;
+        read_view[19:16] = pending_q.cfar_train_doppler;
+        read_view[28:24] = pending_q.cfar_os_k;
+      end
+      REG_CFAR_SCALE:     read_view[15:0] = pending_q.cfar_scale;
+      REG_DML_TAU1:       read_view[15:0] = pending_q.dml_tau1;
+      REG_DML_TAU_NOISE:  read_view[15:0] = pending_q.dml_tau_noise;
+      REG_DML_TAU2:       read_view[15:0] = pending_q.dml_tau2;
+      REG_DML_REQ_CAP:    read_view[12:0] = pending_q.dml_req_cap;
+      REG_INTF_CTRL: begin
+        read_view[0]    = pending_q.intf_enable;
+        read_view[11:8] = pending_q.intf_taper;
+      end
+      REG_INTF_THRESHOLD: read_view = pending_q.intf_threshold;
+      REG_RC_BASE0_LO:    read_view[31:BASE_LSB] = pending_q.rc_base0[31:BASE_LSB];
+      REG_RC_BASE0_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.rc_base0[AXI_ADDR_W-1:32];
+      REG_RC_BASE1_LO:    read_view[31:BASE_LSB] = pending_q.rc_base1[31:BASE_LSB];
+      REG_RC_BASE1_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.rc_base1[AXI_ADDR_W-1:32];
+      REG_DC_BASE0_LO:    read_view[31:BASE_LSB] = pending_q.dc_base0[31:BASE_LSB];
+      REG_DC_BASE0_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base0[AXI_ADDR_W-1:32];
+      REG_DC_BASE1_LO:    read_view[31:BASE_LSB] = pending_q.dc_base1[31:BASE_LSB];
+      REG_DC_BASE1_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base1[AXI_ADDR_W-1:32];
+      default: begin
+        if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_NUM)) begin
+          read_view = counters[counter_index];
+          read_only = 1'b1;
+        end else begin
+          mapped = 1'b0;
+        end
+      end
+    endcase
+  end
+
+  // Merge the written bytes into the read view
+  assign merged = (read_view & ~byte_mask) | (apb.pwdata & byte_mask);
+
+  // Write checks
+  assign in_pending = (addr >= REG_N_TX) && (addr <= REG_DC_BASE1_HI);
+  assign is_ring_setup = (addr == REG_RING_BASE_LO) || (addr == REG_RING_BASE_HI) ||
+                         (addr == REG_RING_SIZE);
+  assign commit = (addr == REG_CTRL) && merged[CTRL_COMMIT];
+  assign ring_size_ok  = (merged[4:0] >= 5'(RING_SIZE_LOG_MIN)) &&
+                         (merged[4:0] <= 5'(RING_SIZE_LOG_MAX));
+
+  assign geometry_ok = (pending_q.n_tx >= 4'(N_TX_MIN)) && (pending_q.n_tx <= 4'(N_TX_MAX)) &&
+                       (pending_q.n_loop >= 8'(N_LOOP_MIN)) &&
+                       (pending_q.n_loop <= 8'(N_LOOP_MAX)) &&
+                       !pending_q.n_samp[0] && (pending_q.n_samp >= 9'(N_SAMP_MIN)) &&
+                       (pending_q.n_samp <= 9'(N_SAMP_MAX)) &&
+                       !pending_q.n_range[0] && (pending_q.n_range >= 9'(N_RANGE_MIN)) &&
+                       (pending_q.n_range <= 9'(N_RANGE_MAX));
+
+  // Table writes are judged on the in-use and busy state before this cycle
+  assign table_large = (tbl_id_q == TBL_DIRECTION) || (tbl_id_q == TBL_PAIR);
+  assign table_refused = ({1'b0, tbl_index_q} >= table_words(
+    tbl_id_q
+  )) || (!table_large && set_in_use[tbl_set_q]) || (table_large && (!angle_hold_q || angle_busy));
+
+  always_comb begin
+    refused = 1'b0;
+    if (!mapped) begin
+      refused = 1'b1;
+    end else if (apb.pwrite) begin
+      if (read_only) begin
+        refused = 1'b1;
+      end
+      if (in_pending && armed_q) begin
+        refused = 1'b1;
+      end
+      if (commit && !armed_q && !geometry_ok) begin
+        refused = 1'b1;
+      end
+      if (is_ring_setup && configured_q) begin
+        refused = 1'b1;
+      end
+      if ((addr == REG_RING_SIZE) && !ring_size_ok) begin
+        refused = 1'b1;
+      end
+      if ((addr == REG_TBL_DATA) && table_refused) begin
+        refused = 1'b1;
+      end
+    end
+  end
+
+  assign write_ok = write && !refused;
+
+  // APB response
+  assign apb.pready = rst_n;
+  assign apb.pslverr = access && refused;
+  assign apb.prdata = (access && !apb.pwrite) ? read_view : '0;
+
+  // Commit, arm and admission
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      armed_q      <= 1'b0;
+      configured_q <= 1'b0;
+    end else begin
+      if (write_ok && commit && !armed_q) begin
+        armed_q      <= 1'b1;
+        configured_q <= 1'b1;
+      end else if (admit) begin
+        armed_q <= 1'b0;
+      end
+    end
+  end
+
+  // Live control registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      angle_hold_q   <= 1'b0;
+      irq_enable_q   <= '0;
+      coal_count_q   <= '0;
+      coal_timeout_q <= '0;
+      ring_base_q    <= '0;
+      ring_size_q    <= RING_SIZE_RESET;
+      ring_tail_q    <= '0;
+      tbl_id_q       <= '0;
+      tbl_set_q      <= 1'b0;
+      tbl_index_q    <= '0;
+    end else if (write_ok) begin
+      case (addr)
+        REG_CTRL:         angle_hold_q <= merged[CTRL_ANGLE_HOLD];
+        REG_IRQ_ENABLE:   irq_enable_q <= merged[IRQ_W-1:0];
+        REG_COAL_COUNT:   coal_count_q <= merged[15:0];
+        REG_COAL_TIMEOUT: coal_timeout_q <= merged[23:0];
+        REG_RING_BASE_LO: ring_base_q[31:RING_BASE_LSB] <= merged[31:RING_BASE_LSB];
+        REG_RING_BASE_HI: ring_base_q[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+        REG_RING_SIZE:    ring_size_q <= merged[4:0];
+        REG_RING_TAIL:    ring_tail_q <= merged;
+        REG_TBL_SEL: begin
+          tbl_id_q  <= merged[TBL_ID_W-1:0];
+          tbl_set_q <= merged[TBL_SEL_SET];
+        end
+        REG_TBL_INDEX:    tbl_index_q <= merged[TBL_INDEX_W-1:0];
+        REG_TBL_DATA:     tbl_index_q <= tbl_index_q + 1'b1;
+        default:          ;
+      endcase
+    end
+  end
+
+  // Pending set
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_q <= pending_reset();
+    end else if (write_ok) begin
+      case (addr)
+        REG_N_TX:           pending_q.n_tx <= merged[3:0];
+        REG_N_LOOP:         pending_q.n_loop <= merged[7:0];
+        REG_N_SAMP:         pending_q.n_samp <= merged[8:0];
+        REG_N_RANGE:        pending_q.n_range <= merged[8:0];
+        REG_RECIP_NS:       pending_q.recip_ns <= merged[15:0];
+        REG_RANGE_SHIFT:    pending_q.range_shift <= merged[7:0];
+        REG_DOPPLER_SHIFT:  pending_q.doppler_shift <= merged[6:0];
+        REG_TABLE_SET:      pending_q.table_set <= merged[0];
+        REG_CFAR_CTRL: begin
+          pending_q.cfar_os            <= merged[0];
+          pending_q.cfar_guard_range   <= merged[5:4];
+          pending_q.cfar_guard_doppler <= merged[9:8];
+          pending_q.cfar_train_range   <= merged[15:12];
+          pending_q.cfar_train_doppler <= merged[19:16];
+          pending_q.cfar_os_k          <= merged[28:24];
+        end
+        REG_CFAR_SCALE:     pending_q.cfar_scale <= merged[15:0];
+        REG_DML_TAU1:       pending_q.dml_tau1 <= merged[15:0];
+        REG_DML_TAU_NOISE:  pending_q.dml_tau_noise <= merged[15:0];
+        REG_DML_TAU2:       pending_q.dml_tau2 <= merged[15:0];
+        REG_DML_REQ_CAP:    pending_q.dml_req_cap <= merged[12:0];
+        REG_INTF_CTRL: begin
+          pending_q.intf_enable <= merged[0];
+          pending_q.intf_taper  <= merged[11:8];
+        end
+        REG_INTF_THRESHOLD: pending_q.intf_threshold <= merged;
+        REG_RC_BASE0_LO:    pending_q.rc_base0[31:BASE_LSB] <= merged[31:BASE_LSB];
+        REG_RC_BASE0_HI:    pending_q.rc_base0[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+        REG_RC_BASE1_LO:    pending_q.rc_base1[31:BASE_LSB] <= merged[31:BASE_LSB];
+        REG_RC_BASE1_HI:    pending_q.rc_base1[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+        REG_DC_BASE0_LO:    pending_q.dc_base0[31:BASE_LSB] <= merged[31:BASE_LSB];
+        REG_DC_BASE0_HI:    pending_q.dc_base0[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+        REG_DC_BASE1_LO:    pending_q.dc_base1[31:BASE_LSB] <= merged[31:BASE_LSB];
+        REG_DC_BASE1_HI:    pending_q.dc_base1[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+        default:            ;
+      endcase
+    end
+  end
+
+  // Table write port, one cycle after the access
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tbl.wr <= 1'b0;
+    end else begin
+      tbl.wr <= write_ok && (addr == REG_TBL_DATA);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (write_ok && (addr == REG_TBL_DATA)) begin
+      tbl.id    <= tbl_id_q;
+      tbl.set   <= tbl_set_q;
+      tbl.index <= tbl_index_q;
+      tbl.data  <= merged;
+    end
+  end
+
+  // Write-one-to-clear strobes
+  always_comb begin
+    irq_clear  = '0;
+    err_clear  = '0;
+    clip_clear = '0;
+    if (write_ok) begin
+      case (addr)
+        REG_IRQ_STATUS: irq_clear = apb.pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
+        REG_ERR_STATUS: err_clear = apb.pwdata[ERR_W-1:0] & byte_mask[ERR_W-1:0];
+        REG_CLIP_FLAGS: clip_clear = apb.pwdata[N_RX-1:0] & byte_mask[N_RX-1:0];
+        default: ;
+      endcase
+    end
+  end
+
+  // Outputs
+  assign pending       = pending_q;
+  assign armed         = armed_q;
+  assign configured    = configured_q;
+  assign angle_hold    = angle_hold_q;
+  assign irq_enable    = irq_enable_q;
+  assign ring_base     = ring_base_q;
+  assign ring_size_log = ring_size_q;
+  assign ring_tail     = ring_tail_q;
+  assign coal_count    = coal_count_q;
+  assign coal_timeout  = coal_timeout_q;
+
+  // PPROT and the byte offset are ignored
+  logic unused_inputs;
+  assign unused_inputs = ^{apb.pprot, apb.paddr[1:0]};
+
+endmodule

@@ -1,0 +1,166 @@
+// Frame status, counters and interrupt status
+
+module mrs_ctrl_stat
+  import mrs_pkg::*;
+  import mrs_ctrl_pkg::*;
+(
+  input logic           clk,
+  input logic           rst_n,
+        mrs_evt_if.ctrl evt,
+
+  // Frame admission and end of acquisition
+  input logic admit,
+  input logic admit_slot,
+  input logic acq_done,
+  input logic acq_done_slot,
+  input logic acq_done_aborted,
+
+  // Register writes
+  input logic [IRQ_W-1:0] irq_clear,
+  input logic [ERR_W-1:0] err_clear,
+  input logic [ N_RX-1:0] clip_clear,
+
+  output mrs_fstat_t                          fstat     [2],
+  output logic       [CNT_NUM-1:0][CNT_W-1:0] counters,
+  output logic       [  IRQ_W-1:0]            irq_status,
+  output logic       [  ERR_W-1:0]            err_status,
+  output logic       [   N_RX-1:0]            clip_flags
+);
+
+  localparam logic [15:0] SAT_MAX = 16'hFFFF;
+
+  mrs_fstat_t                          fstat_q    [2];
+  logic       [CNT_NUM-1:0][CNT_W-1:0] counters_q;
+  logic       [CNT_NUM-1:0]            count;
+  logic       [  IRQ_W-1:0]            irq_q;
+  logic       [  IRQ_W-1:0]            irq_set;
+  logic       [  ERR_W-1:0]            err_q;
+  logic       [  ERR_W-1:0]            err_set;
+  logic       [   N_RX-1:0]            clip_q;
+
+  // Frame status per slot, cleared at admission, events win over the clear
+  for (genvar s = 0; s < 2; s++) begin : g_fstat
+    logic range_event;
+    logic doppler_event;
+    logic tile_event;
+    logic cube_event;
+    logic abort_event;
+
+    assign range_event = evt.range_overflow && (evt.range_overflow_slot == 1'(s));
+    assign doppler_event = evt.doppler_overflow && (evt.doppler_overflow_slot == 1'(s));
+    assign tile_event = evt.tile_read_error && (evt.tile_read_error_slot == 1'(s));
+    assign cube_event    = (evt.rc_write_error && (evt.rc_write_error_slot == 1'(s))) ||
+                           (evt.dc_write_error && (evt.dc_write_error_slot == 1'(s)));
+    assign abort_event   = (evt.line_abort && (evt.line_abort_slot == 1'(s))) ||
+                           (acq_done && acq_done_aborted && (acq_done_slot == 1'(s)));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        fstat_q[s] <= '0;
+      end else begin
+        if (admit && (admit_slot == 1'(s))) begin
+          fstat_q[s] <= '0;
+        end
+        if (abort_event) begin
+          fstat_q[s].aborted <= 1'b1;
+        end
+        if (tile_event) begin
+          fstat_q[s].tile_read_error <= 1'b1;
+        end
+        if (cube_event) begin
+          fstat_q[s].cube_write_error <= 1'b1;
+        end
+        if (range_event) begin
+          fstat_q[s].range_overflow <= 1'b1;
+          if (admit && (admit_slot == 1'(s))) begin
+            fstat_q[s].range_overflow_count <= 16'd1;
+          end else if (fstat_q[s].range_overflow_count != SAT_MAX) begin
+            fstat_q[s].range_overflow_count <= fstat_q[s].range_overflow_count + 1'b1;
+          end
+        end
+        if (doppler_event) begin
+          fstat_q[s].doppler_overflow <= 1'b1;
+          if (admit && (admit_slot == 1'(s))) begin
+            fstat_q[s].doppler_overflow_count <= 16'd1;
+          end else if (fstat_q[s].doppler_overflow_count != SAT_MAX) begin
+            fstat_q[s].doppler_overflow_count <= fstat_q[s].doppler_overflow_count + 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Counter events
+  always_comb begin
+    count                   = '0;
+    count[CNT_FRAMES]       = admit;
+    count[CNT_ABORTS]       = evt.line_abort;
+    count[CNT_STALL]        = evt.stall;
+    count[CNT_DISCARD]      = evt.discard;
+    count[CNT_INTERFERENCE] = evt.interference;
+    count[CNT_LINES]        = evt.line_done;
+    count[CNT_RANGE_SAT]    = evt.range_overflow;
+    count[CNT_DOPPLER_SAT]  = evt.doppler_overflow;
+    count[CNT_RING_ERRORS]  = evt.ring_write_error;
+    count[CNT_SNAP_ERRORS]  = evt.snap_read_error;
+    count[CNT_FRAMES_DONE]  = evt.frame_done;
+  end
+
+  for (genvar c = 0; c < CNT_NUM; c++) begin : g_counter
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        counters_q[c] <= '0;
+      end else if (count[c]) begin
+        counters_q[c] <= counters_q[c] + 1'b1;
+      end
+    end
+  end
+
+  // Error status events
+  always_comb begin
+    err_set                       = '0;
+    err_set[ERR_LINE]             = evt.line_abort;
+    err_set[ERR_TILE_READ]        = evt.tile_read_error;
+    err_set[ERR_CUBE_WRITE]       = evt.rc_write_error || evt.dc_write_error;
+    err_set[ERR_RING_WRITE]       = evt.ring_write_error;
+    err_set[ERR_SNAP_READ]        = evt.snap_read_error;
+    err_set[ERR_OWNER]            = evt.owner_refused;
+    err_set[ERR_RANGE_OVERFLOW]   = evt.range_overflow;
+    err_set[ERR_DOPPLER_OVERFLOW] = evt.doppler_overflow;
+    err_set[ERR_LIST_OVERFLOW]    = evt.list_overflow;
+  end
+
+  // Interrupt status events, with ERROR for an error bit that goes from 0 to 1
+  always_comb begin
+    irq_set                 = '0;
+    irq_set[IRQ_RECORDS]    = evt.records_irq;
+    irq_set[IRQ_FRAME_DONE] = evt.frame_done;
+    irq_set[IRQ_ABORT]      = evt.line_abort;
+    irq_set[IRQ_ERROR]      = |(err_set & ~err_q);
+    irq_set[IRQ_RING_FULL]  = evt.ring_full;
+  end
+
+  // Sticky bits, an event wins over a clear in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      err_q  <= '0;
+      irq_q  <= '0;
+      clip_q <= '0;
+    end else begin
+      err_q  <= (err_q & ~err_clear) | err_set;
+      irq_q  <= (irq_q & ~irq_clear) | irq_set;
+      clip_q <= (clip_q & ~clip_clear) | evt.clip;
+    end
+  end
+
+  assign fstat      = fstat_q;
+  assign counters   = counters_q;
+  assign irq_status = irq_q;
+  assign err_status = err_q;
+  assign clip_flags = clip_q;
+
+  // The head count is read by the register file directly
+  logic unused_evt;
+  assign unused_evt = ^evt.ring_head;
+
+endmodule

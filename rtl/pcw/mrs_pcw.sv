@@ -1,0 +1,303 @@
+// Point-cloud writer
+
+module mrs_pcw
+  import mrs_pkg::*;
+(
+  input logic             clk,
+  input logic             rst_n,
+        mrs_cfg_if.unit   cfg,
+        mrs_stage_if.unit angle_stage,
+        mrs_hs_if.sink    meta,
+        mrs_hs_if.sink    bf_res,
+        mrs_hs_if.sink    dml1_res,
+        mrs_hs_if.sink    dml2_res,
+        mrs_wr_if.client  ring_wr,
+        mrs_evt_if.pcw    evt
+);
+
+  // Entries carry data in their low bits, the rest is written as zero
+  localparam int unsigned ENTRY_W = 176;
+  localparam int unsigned FIFO_W = ENTRY_W + 1;
+  localparam int unsigned FIFO_DEPTH = 2;
+  localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+
+  typedef enum logic [1:0] {
+    PCW_IDLE,
+    PCW_RECORDS,
+    PCW_DRAIN,
+    PCW_SUMMARY
+  } pcw_state_e;
+
+  pcw_state_e                     state_q;
+  logic          [   FRAME_W-1:0] frame_q;
+  logic                           slot_q;
+  logic                           aborted_q;
+  logic          [     SEQ_W-1:0] seq_q;
+  logic          [     SEQ_W-1:0] requests_q;
+  logic          [          15:0] read_errors_q;
+  logic          [          15:0] failed_q;
+  logic                           capped_q;
+  logic          [          15:0] total_q;
+  logic          [          15:0] drops_q;
+  logic                           frame_done_q;
+  logic                           write_error_q;
+
+  mrs_meta_t                      meta_in;
+  mrs_bf_res_t                    bf_in;
+  mrs_dml1_res_t                  dml1_in;
+  mrs_dml2_res_t                  dml2_in;
+  mrs_fstat_t                     fstat;
+
+  logic                           results_valid;
+  logic                           take_record;
+  logic                           take_end;
+  logic                           take_summary;
+  logic                           two;
+  mrs_record_t                    record;
+  mrs_summary_t                   summary;
+
+  logic                           fifo_in_valid;
+  logic                           fifo_in_ready;
+  logic          [    FIFO_W-1:0] fifo_in_data;
+  logic                           fifo_out_valid;
+  logic                           fifo_out_ready;
+  logic          [    FIFO_W-1:0] fifo_out_data;
+  logic          [FIFO_CNT_W-1:0] fifo_count;
+
+  logic                           record_response;
+  logic                           record_error;
+  logic                           summary_response;
+  logic                           response_error;
+  logic                           ring_idle;
+  logic                           ring_full;
+  logic          [          31:0] ring_head;
+
+  assign meta_in = mrs_meta_t'(meta.data);
+  assign bf_in = mrs_bf_res_t'(bf_res.data);
+  assign dml1_in = mrs_dml1_res_t'(dml1_res.data);
+  assign dml2_in = mrs_dml2_res_t'(dml2_res.data);
+  assign fstat = cfg.fstat[slot_q];
+
+  // Join the results of one detection. DML2 answers only the requests, in order.
+  assign results_valid = bf_res.valid && dml1_res.valid && (!dml1_in.requested || dml2_res.valid);
+  assign take_record   = (state_q == PCW_RECORDS) && meta.valid && !meta_in.is_end &&
+                         results_valid && fifo_in_ready;
+  assign take_end = (state_q == PCW_RECORDS) && meta.valid && meta_in.is_end;
+  assign take_summary = (state_q == PCW_DRAIN) && (fifo_count == '0) && ring_idle;
+
+  assign meta.ready = take_record || take_end;
+  assign bf_res.ready = take_record;
+  assign dml1_res.ready = take_record;
+  assign dml2_res.ready = take_record && dml1_in.requested;
+
+  // Compose the record
+  assign two = dml1_in.requested && dml2_in.two && !meta_in.read_error;
+
+  always_comb begin
+    record                      = '0;
+    record.frame                = frame_q;
+    record.seq                  = seq_q;
+    record.kind                 = KIND_RECORD;
+    record.range                = meta_in.det.range;
+    record.doppler              = meta_in.det.doppler;
+    record.count                = two ? 2'd2 : 2'd1;
+    record.flags[RF_EDGE]       = dml1_in.edge_hit && !two && !meta_in.read_error;
+    record.flags[RF_READ_ERROR] = meta_in.read_error;
+    record.flags[RF_REQUESTED]  = dml1_in.requested;
+    record.flags[RF_CAPPED]     = dml1_in.capped;
+    record.flags[RF_OVERFLOW]   = fstat.range_overflow || fstat.doppler_overflow;
+    record.flags[RF_TILE_ERROR] = fstat.tile_read_error;
+    record.cfar_snr             = meta_in.det.snr;
+    record.noise                = meta_in.det.noise;
+    if (!meta_in.read_error) begin
+      record.el_beam  = bf_in.el_beam;
+      record.el_frac  = bf_in.el_frac;
+      record.beam_snr = bf_in.beam_snr;
+      if (two) begin
+        record.az_index  = dml2_in.index_a;
+        record.az_index2 = dml2_in.index_b;
+      end else begin
+        record.az_index = dml1_in.index;
+        if (!dml1_in.edge_hit) begin
+          record.az_frac = dml1_in.frac;
+        end
+      end
+    end
+  end
+
+  // Compose the summary once every record of the frame has answered
+  always_comb begin
+    summary                            = '0;
+    summary.frame                      = frame_q;
+    summary.seq                        = seq_q;
+    summary.kind                       = KIND_SUMMARY;
+    summary.records                    = seq_q;
+    summary.total                      = total_q;
+    summary.drops                      = drops_q;
+    summary.failed_writes              = failed_q;
+    summary.requests                   = requests_q;
+    summary.flags[SF_ABORTED]          = aborted_q || fstat.aborted;
+    summary.flags[SF_TILE_ERROR]       = fstat.tile_read_error;
+    summary.flags[SF_CUBE_WRITE_ERROR] = fstat.cube_write_error;
+    summary.flags[SF_RANGE_OVERFLOW]   = fstat.range_overflow;
+    summary.flags[SF_DOPPLER_OVERFLOW] = fstat.doppler_overflow;
+    summary.flags[SF_LIST_OVERFLOW]    = (drops_q != '0);
+    summary.flags[SF_CAPPED]           = capped_q;
+    summary.flags[SF_READ_ERROR]       = (read_errors_q != '0);
+    summary.range_overflow_count       = fstat.range_overflow_count;
+    summary.doppler_overflow_count     = fstat.doppler_overflow_count;
+    summary.read_errors                = read_errors_q;
+  end
+
+  // Frame control
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      state_q <= PCW_IDLE;
+    end else begin
+      case (state_q)
+        PCW_IDLE: begin
+          if (angle_stage.start) begin
+            state_q <= PCW_RECORDS;
+          end
+        end
+        PCW_RECORDS: begin
+          if (take_end) begin
+            state_q <= PCW_DRAIN;
+          end
+        end
+        PCW_DRAIN: begin
+          if (take_summary) begin
+            state_q <= PCW_SUMMARY;
+          end
+        end
+        PCW_SUMMARY: begin
+          if (summary_response) begin
+            state_q <= PCW_IDLE;
+          end
+        end
+        default: state_q <= PCW_IDLE;
+      endcase
+    end
+  end
+
+  // Frame tallies
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_q       <= '0;
+      slot_q        <= 1'b0;
+      aborted_q     <= 1'b0;
+      seq_q         <= '0;
+      requests_q    <= '0;
+      read_errors_q <= '0;
+      failed_q      <= '0;
+      capped_q      <= 1'b0;
+      total_q       <= '0;
+      drops_q       <= '0;
+    end else begin
+      if ((state_q == PCW_IDLE) && angle_stage.start) begin
+        frame_q       <= angle_stage.frame;
+        slot_q        <= angle_stage.slot;
+        aborted_q     <= angle_stage.aborted;
+        seq_q         <= '0;
+        requests_q    <= '0;
+        read_errors_q <= '0;
+        failed_q      <= '0;
+        capped_q      <= 1'b0;
+        total_q       <= '0;
+        drops_q       <= '0;
+      end else begin
+        if (take_record) begin
+          seq_q         <= seq_q + 1'b1;
+          requests_q    <= requests_q + SEQ_W'(dml1_in.requested);
+          read_errors_q <= read_errors_q + 16'(meta_in.read_error);
+          capped_q      <= capped_q || dml1_in.capped;
+        end
+        if (take_end) begin
+          total_q <= meta_in.total;
+          drops_q <= meta_in.drops;
+        end
+        if (record_error) begin
+          failed_q <= failed_q + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Entry queue
+  assign fifo_in_valid = take_record || take_summary;
+  assign fifo_in_data  = take_summary ? {1'b1, ENTRY_W'(summary)} : {1'b0, ENTRY_W'(record)};
+
+  mrs_fifo #(
+    .WIDTH(FIFO_W),
+    .DEPTH(FIFO_DEPTH)
+  ) u_entries (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (fifo_in_valid),
+    .in_ready (fifo_in_ready),
+    .in_data  (fifo_in_data),
+    .out_valid(fifo_out_valid),
+    .out_ready(fifo_out_ready),
+    .out_data (fifo_out_data),
+    .count    (fifo_count)
+  );
+
+  // Ring writes
+  mrs_pcw_ring #(
+    .ENTRY_W(ENTRY_W)
+  ) u_ring (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .entry_valid     (fifo_out_valid),
+    .entry_ready     (fifo_out_ready),
+    .entry           (fifo_out_data[ENTRY_W-1:0]),
+    .entry_summary   (fifo_out_data[ENTRY_W]),
+    .ring_size_log   (cfg.ring_size_log),
+    .ring_tail       (cfg.ring_tail),
+    .ring_wr         (ring_wr),
+    .record_response (record_response),
+    .record_error    (record_error),
+    .summary_response(summary_response),
+    .response_error  (response_error),
+    .idle            (ring_idle),
+    .ring_full       (ring_full),
+    .head            (ring_head)
+  );
+
+  // Interrupt coalescing
+  mrs_pcw_coal u_coal (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .coal_count      (cfg.coal_count),
+    .coal_timeout    (cfg.coal_timeout),
+    .record_response (record_response),
+    .summary_response(summary_response),
+    .records_irq     (evt.records_irq)
+  );
+
+  // Events
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      frame_done_q  <= 1'b0;
+      write_error_q <= 1'b0;
+    end else begin
+      frame_done_q  <= summary_response;
+      write_error_q <= response_error;
+    end
+  end
+
+  // Coarse azimuth beam and reserved entry bits are not written
+  logic unused_bits;
+  assign unused_bits = ^{bf_in.az_beam, record[$bits(
+    record
+  )-1:ENTRY_W], summary[$bits(
+    summary
+  )-1:ENTRY_W]};
+
+  assign evt.ring_write_error = write_error_q;
+  assign evt.ring_full = ring_full;
+  assign evt.frame_done = frame_done_q;
+  assign evt.ring_head = ring_head;
+  assign angle_stage.done = frame_done_q;
+
+endmodule

@@ -1,0 +1,404 @@
+/* Motueka-RSP registers and ring entries */
+
+#ifndef MRS_REGS_H
+#define MRS_REGS_H
+
+#include <stdint.h>
+
+/* Field helpers */
+#define MRS_FIELD_GET(reg, name) \
+  (((reg) >> name##_SHIFT) & name##_MASK)
+#define MRS_FIELD_SET(name, value) \
+  (((uint32_t)(value) & name##_MASK) << name##_SHIFT)
+
+/* Control and status */
+#define MRS_ID_OFFSET                 0x000u
+#define MRS_ID_RESET                  0x4D520100u
+
+#define MRS_CTRL_OFFSET               0x004u
+#define MRS_CTRL_RESET                0x00000000u
+#define MRS_CTRL_COMMIT_SHIFT         0u
+#define MRS_CTRL_COMMIT_MASK          0x1u
+#define MRS_CTRL_ANGLE_HOLD_SHIFT     1u
+#define MRS_CTRL_ANGLE_HOLD_MASK      0x1u
+
+#define MRS_STATUS_OFFSET             0x008u
+#define MRS_STATUS_RESET              0x00000000u
+#define MRS_STATUS_CONFIGURED_SHIFT   0u
+#define MRS_STATUS_CONFIGURED_MASK    0x1u
+#define MRS_STATUS_ARMED_SHIFT        1u
+#define MRS_STATUS_ARMED_MASK         0x1u
+#define MRS_STATUS_ACQ_BUSY_SHIFT     2u
+#define MRS_STATUS_ACQ_BUSY_MASK      0x1u
+#define MRS_STATUS_DOPPLER_BUSY_SHIFT 3u
+#define MRS_STATUS_DOPPLER_BUSY_MASK  0x1u
+#define MRS_STATUS_DETECT_BUSY_SHIFT  4u
+#define MRS_STATUS_DETECT_BUSY_MASK   0x1u
+#define MRS_STATUS_ANGLE_BUSY_SHIFT   5u
+#define MRS_STATUS_ANGLE_BUSY_MASK    0x1u
+#define MRS_STATUS_RING_FULL_SHIFT    6u
+#define MRS_STATUS_RING_FULL_MASK     0x1u
+#define MRS_STATUS_SET0_IN_USE_SHIFT  7u
+#define MRS_STATUS_SET0_IN_USE_MASK   0x1u
+#define MRS_STATUS_SET1_IN_USE_SHIFT  8u
+#define MRS_STATUS_SET1_IN_USE_MASK   0x1u
+#define MRS_STATUS_RC0_OWNER_SHIFT    16u
+#define MRS_STATUS_RC0_OWNER_MASK     0x3u
+#define MRS_STATUS_RC1_OWNER_SHIFT    18u
+#define MRS_STATUS_RC1_OWNER_MASK     0x3u
+#define MRS_STATUS_DC0_OWNER_SHIFT    20u
+#define MRS_STATUS_DC0_OWNER_MASK     0x3u
+#define MRS_STATUS_DC1_OWNER_SHIFT    22u
+#define MRS_STATUS_DC1_OWNER_MASK     0x3u
+
+/* Buffer owners in STATUS */
+#define MRS_OWNER_FREE                0u
+#define MRS_OWNER_INGEST              1u
+#define MRS_OWNER_DOPPLER             2u
+#define MRS_OWNER_ANGLE               3u
+
+#define MRS_IRQ_STATUS_OFFSET         0x00Cu
+#define MRS_IRQ_STATUS_RESET          0x00000000u
+#define MRS_IRQ_ENABLE_OFFSET         0x010u
+#define MRS_IRQ_ENABLE_RESET          0x00000000u
+#define MRS_IRQ_RECORDS_SHIFT         0u
+#define MRS_IRQ_RECORDS_MASK          0x1u
+#define MRS_IRQ_FRAME_DONE_SHIFT      1u
+#define MRS_IRQ_FRAME_DONE_MASK       0x1u
+#define MRS_IRQ_ABORT_SHIFT           2u
+#define MRS_IRQ_ABORT_MASK            0x1u
+#define MRS_IRQ_ERROR_SHIFT           3u
+#define MRS_IRQ_ERROR_MASK            0x1u
+#define MRS_IRQ_RING_FULL_SHIFT       4u
+#define MRS_IRQ_RING_FULL_MASK        0x1u
+#define MRS_IRQ_ALL                   0x1Fu
+
+#define MRS_ERR_STATUS_OFFSET         0x014u
+#define MRS_ERR_STATUS_RESET          0x00000000u
+#define MRS_ERR_LINE_SHIFT            0u
+#define MRS_ERR_LINE_MASK             0x1u
+#define MRS_ERR_TILE_READ_SHIFT       1u
+#define MRS_ERR_TILE_READ_MASK        0x1u
+#define MRS_ERR_CUBE_WRITE_SHIFT      2u
+#define MRS_ERR_CUBE_WRITE_MASK       0x1u
+#define MRS_ERR_RING_WRITE_SHIFT      3u
+#define MRS_ERR_RING_WRITE_MASK       0x1u
+#define MRS_ERR_SNAP_READ_SHIFT       4u
+#define MRS_ERR_SNAP_READ_MASK        0x1u
+#define MRS_ERR_OWNER_SHIFT           5u
+#define MRS_ERR_OWNER_MASK            0x1u
+#define MRS_ERR_RANGE_SAT_SHIFT       6u
+#define MRS_ERR_RANGE_SAT_MASK        0x1u
+#define MRS_ERR_DOPPLER_SAT_SHIFT     7u
+#define MRS_ERR_DOPPLER_SAT_MASK      0x1u
+#define MRS_ERR_LIST_OVERFLOW_SHIFT   8u
+#define MRS_ERR_LIST_OVERFLOW_MASK    0x1u
+#define MRS_ERR_ALL                   0x1FFu
+
+#define MRS_FRAME_NEXT_OFFSET         0x018u
+#define MRS_FRAME_NEXT_RESET          0x00000000u
+#define MRS_FRAME_NEXT_FRAME_SHIFT    0u
+#define MRS_FRAME_NEXT_FRAME_MASK     0xFFFFu
+
+#define MRS_COAL_COUNT_OFFSET         0x01Cu
+#define MRS_COAL_COUNT_RESET          0x00000000u
+#define MRS_COAL_COUNT_COUNT_SHIFT    0u
+#define MRS_COAL_COUNT_COUNT_MASK     0xFFFFu
+
+#define MRS_COAL_TIMEOUT_OFFSET       0x020u
+#define MRS_COAL_TIMEOUT_RESET        0x00000000u
+#define MRS_COAL_TIMEOUT_CYCLES_SHIFT 0u
+#define MRS_COAL_TIMEOUT_CYCLES_MASK  0xFFFFFFu
+
+#define MRS_RING_BASE_LO_OFFSET       0x024u
+#define MRS_RING_BASE_LO_RESET        0x00000000u
+#define MRS_RING_BASE_LO_BASE_SHIFT   5u
+#define MRS_RING_BASE_LO_BASE_MASK    0x7FFFFFFu
+
+#define MRS_RING_BASE_HI_OFFSET       0x028u
+#define MRS_RING_BASE_HI_RESET        0x00000000u
+#define MRS_RING_BASE_HI_BASE_SHIFT   0u
+#define MRS_RING_BASE_HI_BASE_MASK    0xFFu
+
+#define MRS_RING_SIZE_OFFSET          0x02Cu
+#define MRS_RING_SIZE_RESET           0x00000004u
+#define MRS_RING_SIZE_LOG_SHIFT       0u
+#define MRS_RING_SIZE_LOG_MASK        0x1Fu
+#define MRS_RING_SIZE_LOG_MIN         4u
+#define MRS_RING_SIZE_LOG_MAX         16u
+
+#define MRS_RING_HEAD_OFFSET          0x030u
+#define MRS_RING_HEAD_RESET           0x00000000u
+#define MRS_RING_TAIL_OFFSET          0x034u
+#define MRS_RING_TAIL_RESET           0x00000000u
+
+#define MRS_TBL_SEL_OFFSET            0x038u
+#define MRS_TBL_SEL_RESET             0x00000000u
+#define MRS_TBL_SEL_ID_SHIFT          0u
+#define MRS_TBL_SEL_ID_MASK           0x7u
+#define MRS_TBL_SEL_SET_SHIFT         8u
+#define MRS_TBL_SEL_SET_MASK          0x1u
+
+#define MRS_TBL_INDEX_OFFSET          0x03Cu
+#define MRS_TBL_INDEX_RESET           0x00000000u
+#define MRS_TBL_INDEX_INDEX_SHIFT     0u
+#define MRS_TBL_INDEX_INDEX_MASK      0xFFFFu
+
+#define MRS_TBL_DATA_OFFSET           0x040u
+
+/* Counters, read only, wrap at 2^32 */
+#define MRS_CNT_FRAMES_OFFSET         0x080u
+#define MRS_CNT_ABORTS_OFFSET         0x084u
+#define MRS_CNT_STALL_OFFSET          0x088u
+#define MRS_CNT_DISCARD_OFFSET        0x08Cu
+#define MRS_CNT_INTERFERENCE_OFFSET   0x090u
+#define MRS_CNT_LINES_OFFSET          0x094u
+#define MRS_CNT_RANGE_SAT_OFFSET      0x098u
+#define MRS_CNT_DOPPLER_SAT_OFFSET    0x09Cu
+#define MRS_CNT_RING_ERRORS_OFFSET    0x0A0u
+#define MRS_CNT_SNAP_ERRORS_OFFSET    0x0A4u
+#define MRS_CNT_FRAMES_DONE_OFFSET    0x0A8u
+#define MRS_CNT_RESET                 0x00000000u
+
+#define MRS_CLIP_FLAGS_OFFSET         0x0ACu
+#define MRS_CLIP_FLAGS_RESET          0x00000000u
+#define MRS_CLIP_FLAGS_RX_SHIFT       0u
+#define MRS_CLIP_FLAGS_RX_MASK        0xFFFFu
+
+/* Pending configuration, refused while STATUS.ARMED is 1 */
+#define MRS_N_TX_OFFSET               0x100u
+#define MRS_N_TX_RESET                12u
+#define MRS_N_TX_VALUE_SHIFT          0u
+#define MRS_N_TX_VALUE_MASK           0xFu
+#define MRS_N_TX_MIN                  1u
+#define MRS_N_TX_MAX                  12u
+
+#define MRS_N_LOOP_OFFSET             0x104u
+#define MRS_N_LOOP_RESET              128u
+#define MRS_N_LOOP_VALUE_SHIFT        0u
+#define MRS_N_LOOP_VALUE_MASK         0xFFu
+#define MRS_N_LOOP_MIN                1u
+#define MRS_N_LOOP_MAX                128u
+
+#define MRS_N_SAMP_OFFSET             0x108u
+#define MRS_N_SAMP_RESET              256u
+#define MRS_N_SAMP_VALUE_SHIFT        0u
+#define MRS_N_SAMP_VALUE_MASK         0x1FFu
+#define MRS_N_SAMP_MIN                2u
+#define MRS_N_SAMP_MAX                256u
+
+#define MRS_N_RANGE_OFFSET            0x10Cu
+#define MRS_N_RANGE_RESET             256u
+#define MRS_N_RANGE_VALUE_SHIFT       0u
+#define MRS_N_RANGE_VALUE_MASK        0x1FFu
+#define MRS_N_RANGE_MIN               2u
+#define MRS_N_RANGE_MAX               256u
+
+#define MRS_RECIP_NS_OFFSET           0x110u
+#define MRS_RECIP_NS_RESET            256u
+#define MRS_RECIP_NS_VALUE_SHIFT      0u
+#define MRS_RECIP_NS_VALUE_MASK       0xFFFFu
+
+#define MRS_RANGE_SHIFT_OFFSET        0x114u
+#define MRS_RANGE_SHIFT_RESET         0xFEu
+#define MRS_RANGE_SHIFT_STAGES_SHIFT  0u
+#define MRS_RANGE_SHIFT_STAGES_MASK   0xFFu
+
+#define MRS_DOPPLER_SHIFT_OFFSET       0x118u
+#define MRS_DOPPLER_SHIFT_RESET        0x3Fu
+#define MRS_DOPPLER_SHIFT_STAGES_SHIFT 0u
+#define MRS_DOPPLER_SHIFT_STAGES_MASK  0x7Fu
+
+#define MRS_TABLE_SET_OFFSET          0x11Cu
+#define MRS_TABLE_SET_RESET           0u
+#define MRS_TABLE_SET_SET_SHIFT       0u
+#define MRS_TABLE_SET_SET_MASK        0x1u
+
+#define MRS_CFAR_CTRL_OFFSET               0x120u
+#define MRS_CFAR_CTRL_RESET                0x12084110u
+#define MRS_CFAR_CTRL_OS_SHIFT             0u
+#define MRS_CFAR_CTRL_OS_MASK              0x1u
+#define MRS_CFAR_CTRL_GUARD_RANGE_SHIFT    4u
+#define MRS_CFAR_CTRL_GUARD_RANGE_MASK     0x3u
+#define MRS_CFAR_CTRL_GUARD_DOPPLER_SHIFT  8u
+#define MRS_CFAR_CTRL_GUARD_DOPPLER_MASK   0x3u
+#define MRS_CFAR_CTRL_TRAIN_RANGE_SHIFT    12u
+#define MRS_CFAR_CTRL_TRAIN_RANGE_MASK     0xFu
+#define MRS_CFAR_CTRL_TRAIN_DOPPLER_SHIFT  16u
+#define MRS_CFAR_CTRL_TRAIN_DOPPLER_MASK   0xFu
+#define MRS_CFAR_CTRL_OS_K_SHIFT           24u
+#define MRS_CFAR_CTRL_OS_K_MASK            0x1Fu
+
+#define MRS_CFAR_SCALE_OFFSET         0x124u
+#define MRS_CFAR_SCALE_RESET          0x0A00u
+#define MRS_CFAR_SCALE_VALUE_SHIFT    0u
+#define MRS_CFAR_SCALE_VALUE_MASK     0xFFFFu
+
+#define MRS_DML_TAU1_OFFSET           0x128u
+#define MRS_DML_TAU1_RESET            1311u
+#define MRS_DML_TAU1_VALUE_SHIFT      0u
+#define MRS_DML_TAU1_VALUE_MASK       0xFFFFu
+
+#define MRS_DML_TAU_NOISE_OFFSET      0x12Cu
+#define MRS_DML_TAU_NOISE_RESET       342u
+#define MRS_DML_TAU_NOISE_VALUE_SHIFT 0u
+#define MRS_DML_TAU_NOISE_VALUE_MASK  0xFFFFu
+
+#define MRS_DML_TAU2_OFFSET           0x130u
+#define MRS_DML_TAU2_RESET            16384u
+#define MRS_DML_TAU2_VALUE_SHIFT      0u
+#define MRS_DML_TAU2_VALUE_MASK       0xFFFFu
+
+#define MRS_DML_REQ_CAP_OFFSET        0x134u
+#define MRS_DML_REQ_CAP_RESET         2048u
+#define MRS_DML_REQ_CAP_VALUE_SHIFT   0u
+#define MRS_DML_REQ_CAP_VALUE_MASK    0x1FFFu
+
+#define MRS_INTF_CTRL_OFFSET          0x138u
+#define MRS_INTF_CTRL_RESET           0x00000000u
+#define MRS_INTF_CTRL_ENABLE_SHIFT    0u
+#define MRS_INTF_CTRL_ENABLE_MASK     0x1u
+#define MRS_INTF_CTRL_TAPER_SHIFT     8u
+#define MRS_INTF_CTRL_TAPER_MASK      0xFu
+
+#define MRS_INTF_THRESHOLD_OFFSET     0x13Cu
+#define MRS_INTF_THRESHOLD_RESET      0xFFFFFFFFu
+
+/* Cube bases: LO holds base bits 31:12, HI holds base bits 39:32 */
+#define MRS_RC_BASE0_LO_OFFSET        0x140u
+#define MRS_RC_BASE0_HI_OFFSET        0x144u
+#define MRS_RC_BASE1_LO_OFFSET        0x148u
+#define MRS_RC_BASE1_HI_OFFSET        0x14Cu
+#define MRS_DC_BASE0_LO_OFFSET        0x150u
+#define MRS_DC_BASE0_HI_OFFSET        0x154u
+#define MRS_DC_BASE1_LO_OFFSET        0x158u
+#define MRS_DC_BASE1_HI_OFFSET        0x15Cu
+#define MRS_BASE_RESET                0x00000000u
+#define MRS_BASE_LO_BASE_SHIFT        12u
+#define MRS_BASE_LO_BASE_MASK         0xFFFFFu
+#define MRS_BASE_HI_BASE_SHIFT        0u
+#define MRS_BASE_HI_BASE_MASK         0xFFu
+
+/* Table IDs for TBL_SEL.ID and their word counts */
+#define MRS_TBL_RANGE_WINDOW          0u
+#define MRS_TBL_DOPPLER_WINDOW        1u
+#define MRS_TBL_PHASE_STEP            2u
+#define MRS_TBL_CHANNEL_MAP           3u
+#define MRS_TBL_CALIBRATION           4u
+#define MRS_TBL_DIRECTION             5u
+#define MRS_TBL_PAIR                  6u
+
+#define MRS_TBL_RANGE_WINDOW_WORDS    256u
+#define MRS_TBL_DOPPLER_WINDOW_WORDS  128u
+#define MRS_TBL_PHASE_STEP_WORDS      12u
+#define MRS_TBL_CHANNEL_MAP_WORDS     72u
+#define MRS_TBL_CALIBRATION_WORDS     192u
+#define MRS_TBL_DIRECTION_WORDS       8192u
+#define MRS_TBL_PAIR_WORDS            65536u
+
+/* Ring entries: 32 bytes read as eight little-endian 32-bit words */
+#define MRS_ENTRY_BYTES               32u
+#define MRS_ENTRY_WORDS               8u
+
+#define MRS_ENTRY_FRAME_WORD          0u
+#define MRS_ENTRY_FRAME_SHIFT         0u
+#define MRS_ENTRY_FRAME_MASK          0xFFFFu
+#define MRS_ENTRY_SEQ_WORD            0u
+#define MRS_ENTRY_SEQ_SHIFT           16u
+#define MRS_ENTRY_SEQ_MASK            0x1FFFu
+#define MRS_ENTRY_KIND_WORD           0u
+#define MRS_ENTRY_KIND_SHIFT          30u
+#define MRS_ENTRY_KIND_MASK           0x3u
+#define MRS_ENTRY_KIND_RECORD         1u
+#define MRS_ENTRY_KIND_SUMMARY        2u
+
+/* Record (kind 1) */
+#define MRS_REC_RANGE_WORD            1u
+#define MRS_REC_RANGE_SHIFT           0u
+#define MRS_REC_RANGE_MASK            0xFFu
+#define MRS_REC_DOPPLER_WORD          1u
+#define MRS_REC_DOPPLER_SHIFT         8u
+#define MRS_REC_DOPPLER_MASK          0x7Fu
+#define MRS_REC_COUNT_WORD            1u
+#define MRS_REC_COUNT_SHIFT           16u
+#define MRS_REC_COUNT_MASK            0x3u
+#define MRS_REC_FLAGS_WORD            1u
+#define MRS_REC_FLAGS_SHIFT           24u
+#define MRS_REC_FLAGS_MASK            0xFFu
+#define MRS_REC_AZ_INDEX_WORD         2u
+#define MRS_REC_AZ_INDEX_SHIFT        0u
+#define MRS_REC_AZ_INDEX_MASK         0xFFu
+#define MRS_REC_AZ_FRAC_WORD          2u
+#define MRS_REC_AZ_FRAC_SHIFT         8u
+#define MRS_REC_AZ_FRAC_MASK          0xFFu
+#define MRS_REC_AZ_INDEX2_WORD        2u
+#define MRS_REC_AZ_INDEX2_SHIFT       16u
+#define MRS_REC_AZ_INDEX2_MASK        0xFFu
+#define MRS_REC_EL_BEAM_WORD          3u
+#define MRS_REC_EL_BEAM_SHIFT         0u
+#define MRS_REC_EL_BEAM_MASK          0x7u
+#define MRS_REC_EL_FRAC_WORD          3u
+#define MRS_REC_EL_FRAC_SHIFT         8u
+#define MRS_REC_EL_FRAC_MASK          0xFFu
+#define MRS_REC_BEAM_SNR_WORD         3u
+#define MRS_REC_BEAM_SNR_SHIFT        16u
+#define MRS_REC_BEAM_SNR_MASK         0x1FFu
+#define MRS_REC_CFAR_SNR_WORD         4u
+#define MRS_REC_CFAR_SNR_SHIFT        0u
+#define MRS_REC_CFAR_SNR_MASK         0x1FFu
+#define MRS_REC_NOISE_WORD            4u
+#define MRS_REC_NOISE_SHIFT           16u
+#define MRS_REC_NOISE_MASK            0xFFFFu
+
+/* Record flags */
+#define MRS_REC_FLAG_EDGE             (1u << 0)
+#define MRS_REC_FLAG_READ_ERROR       (1u << 1)
+#define MRS_REC_FLAG_REQUESTED        (1u << 2)
+#define MRS_REC_FLAG_CAPPED           (1u << 3)
+#define MRS_REC_FLAG_FFT_SAT          (1u << 4)
+#define MRS_REC_FLAG_TILE_ERROR       (1u << 5)
+
+/* Frame summary (kind 2) */
+#define MRS_SUM_RECORDS_WORD          1u
+#define MRS_SUM_RECORDS_SHIFT         0u
+#define MRS_SUM_RECORDS_MASK          0x1FFFu
+#define MRS_SUM_TOTAL_WORD            1u
+#define MRS_SUM_TOTAL_SHIFT           16u
+#define MRS_SUM_TOTAL_MASK            0xFFFFu
+#define MRS_SUM_DROPS_WORD            2u
+#define MRS_SUM_DROPS_SHIFT           0u
+#define MRS_SUM_DROPS_MASK            0xFFFFu
+#define MRS_SUM_FAILED_WRITES_WORD    2u
+#define MRS_SUM_FAILED_WRITES_SHIFT   16u
+#define MRS_SUM_FAILED_WRITES_MASK    0xFFFFu
+#define MRS_SUM_REQUESTS_WORD         3u
+#define MRS_SUM_REQUESTS_SHIFT        0u
+#define MRS_SUM_REQUESTS_MASK         0x1FFFu
+#define MRS_SUM_FLAGS_WORD            3u
+#define MRS_SUM_FLAGS_SHIFT           16u
+#define MRS_SUM_FLAGS_MASK            0xFFu
+#define MRS_SUM_RANGE_SAT_WORD        4u
+#define MRS_SUM_RANGE_SAT_SHIFT       0u
+#define MRS_SUM_RANGE_SAT_MASK        0xFFFFu
+#define MRS_SUM_DOPPLER_SAT_WORD      4u
+#define MRS_SUM_DOPPLER_SAT_SHIFT     16u
+#define MRS_SUM_DOPPLER_SAT_MASK      0xFFFFu
+#define MRS_SUM_READ_ERRORS_WORD      5u
+#define MRS_SUM_READ_ERRORS_SHIFT     0u
+#define MRS_SUM_READ_ERRORS_MASK      0xFFFFu
+
+/* Summary flags */
+#define MRS_SUM_FLAG_ABORTED          (1u << 0)
+#define MRS_SUM_FLAG_TILE_READ        (1u << 1)
+#define MRS_SUM_FLAG_CUBE_WRITE       (1u << 2)
+#define MRS_SUM_FLAG_RANGE_SAT        (1u << 3)
+#define MRS_SUM_FLAG_DOPPLER_SAT      (1u << 4)
+#define MRS_SUM_FLAG_LIST_OVERFLOW    (1u << 5)
+#define MRS_SUM_FLAG_CAPPED           (1u << 6)
+#define MRS_SUM_FLAG_SNAP_READ        (1u << 7)
+
+/* Entry field of a ring entry held as eight words */
+#define MRS_ENTRY_GET(words, name) \
+  (((words)[name##_WORD] >> name##_SHIFT) & name##_MASK)
+
+#endif /* MRS_REGS_H */
