@@ -65,9 +65,9 @@ module mrs_mem_axi_chk
   // Quiet while the port is in reset, ready for responses otherwise
   a_quiet_in_reset :
   assert property (@(posedge clk)
-    !axi_rst_n |=> !arvalid && !awvalid && !wvalid && !rready && !bready);
+    !axi_rst_n |-> !arvalid && !awvalid && !wvalid && !rready && !bready);
   a_ready_out_of_reset :
-  assert property (@(posedge clk) axi_rst_n |=> rready && bready);
+  assert property (@(posedge clk) axi_rst_n && $past(axi_rst_n) |-> rready && bready);
 
   // Requests are held unchanged until accepted, across block resets too
   a_ar_held :

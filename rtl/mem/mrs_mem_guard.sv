@@ -248,24 +248,26 @@ module mrs_mem_guard
                         aw_next[ADDRESS_W-1:AXI_LEN_W]};
 
   // Port outputs
-  assign axi.arvalid = arvalid_q;
+  // Gate every VALID and READY with the port reset itself, because the
+  // registers only clear at the edge after axi_rst_n falls.
+  assign axi.arvalid = arvalid_q && axi_rst_n;
   assign axi.arid    = arid_q;
   assign axi.araddr  = araddr_q;
   assign axi.arlen   = arlen_q;
   assign axi.arsize  = SIZE_BEAT;
   assign axi.arburst = BURST_INCR;
-  assign axi.awvalid = awvalid_q;
+  assign axi.awvalid = awvalid_q && axi_rst_n;
   assign axi.awid    = awid_q;
   assign axi.awaddr  = awaddr_q;
   assign axi.awlen   = awlen_q;
   assign axi.awsize  = SIZE_BEAT;
   assign axi.awburst = BURST_INCR;
-  assign axi.wvalid  = wvalid_q;
+  assign axi.wvalid  = wvalid_q && axi_rst_n;
   assign axi.wdata   = filler_q ? '0 : wdata_q;
   assign axi.wstrb   = filler_q ? '0 : '1;
   assign axi.wlast   = wlast_q;
-  assign axi.rready  = ready_q;
-  assign axi.bready  = ready_q;
+  assign axi.rready  = ready_q && axi_rst_n;
+  assign axi.bready  = ready_q && axi_rst_n;
 
   assign r_valid = r_valid_q;
   assign r_id    = r_id_q;
