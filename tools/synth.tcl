@@ -1,0 +1,218 @@
+# Synthesis and timing of the block or one unit
+
+lassign $argv unit out_dir threads
+set top mrs_top
+set block_list rtl/mrs.f
+set top_source rtl/top/mrs_top.sv
+set path_count 10
+
+proc fail {message} {
+  puts "== synth: FAIL: $message"
+  exit 1
+}
+
+proc note {message} {
+  puts "== synth: $message"
+}
+
+# Read a file list, following -f
+proc read_list {path} {
+  set words {}
+  set channel [open $path]
+  foreach line [split [read $channel] "\n"] {
+    set line [string trim $line]
+    if {$line eq "" || [string match "//*" $line] || [string match "#*" $line]} {
+      continue
+    }
+    if {[string match "-f *" $line]} {
+      lappend words {*}[read_list [string trim [string range $line 3 end]]]
+    } else {
+      lappend words $line
+    }
+  }
+  close $channel
+  return $words
+}
+
+proc read_report {path} {
+  if {![file exists $path] || [file size $path] == 0} {
+    fail "report $path is missing or empty"
+  }
+  set channel [open $path]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+proc number_after {text label path} {
+  if {![regexp -line "^$label (\[-0-9.e+\]+)\$" $text -> value]} {
+    fail "no '$label' line in $path"
+  }
+  return $value
+}
+
+# Register and port names without the cell tag and pin
+proc point_name {pin} {
+  regsub {\$_[A-Z0-9_]+_(/[A-Z]+)?$} $pin {} name
+  return $name
+}
+
+if {$unit eq "" || $out_dir eq "" || $threads eq ""} {
+  fail "usage: synth.tcl TOP_OR_UNIT OUT_DIR THREADS"
+}
+foreach variable {SYNTH_LIBS SYNTH_LEFS DONT_USE_CELLS SYNTH_SDC} {
+  if {![info exists env($variable)] || $env($variable) eq ""} {
+    fail "$variable is not set"
+  }
+}
+file mkdir $out_dir
+
+# Find the units that the top instantiates
+set units {}
+set channel [open $top_source]
+foreach line [split [read $channel] "\n"] {
+  if {[regexp {^\s+(mrs_[a-z0-9_]+)\s+u_[a-z0-9_]+\s*\($} $line -> module]} {
+    lappend units $module
+  }
+}
+close $channel
+if {[llength $units] == 0} {
+  fail "no unit instance found in $top_source"
+}
+
+# Time one unit inside the top, with the other units as black boxes
+set boxes {}
+if {$unit ne $top} {
+  if {[lsearch -exact $units $unit] < 0} {
+    fail "$unit is not a unit of $top (units: [join $units {, }])"
+  }
+  foreach module $units {
+    if {$module ne $unit} {
+      lappend boxes $module
+    }
+  }
+  note "$unit inside $top, other units as black boxes"
+} else {
+  note "$top, all units"
+}
+
+# Read cells first, as the first library sets the time unit (ps), then the macros
+set_thread_count $threads
+foreach library $env(SYNTH_LIBS) {
+  read_liberty $library
+}
+read_lef {*}$env(SYNTH_LEFS)
+set_dont_use $env(DONT_USE_CELLS)
+
+# Read the design and the constraints
+foreach module $boxes {
+  read_rtl -blackbox $module
+}
+read_rtl -top $top -ignore_assertions {*}[read_list $block_list]
+set_design_rules -same_polarity
+read_sdc $env(SYNTH_SDC)
+
+# Synthesize
+note "synthesizing with $threads threads"
+synthesize
+
+# Write the netlist and the reports
+write_netlist $out_dir/$unit.v
+report_results > $out_dir/results.rpt
+report_estimate -path_count 4 > $out_dir/estimate.rpt
+report_checks -path_count $path_count > $out_dir/paths.rpt
+report_checks -slack_max 0 -path_count 100000 -format end > $out_dir/failing.rpt
+report_cell_usage > $out_dir/cells.rpt
+report_memories > $out_dir/memories.rpt
+report_check_types > $out_dir/design_rules.rpt
+
+# Read back the figures, failing on a missing line
+set results [read_report $out_dir/results.rpt]
+set cells [number_after $results cells $out_dir/results.rpt]
+set registers [number_after $results registers $out_dir/results.rpt]
+set area [number_after $results area $out_dir/results.rpt]
+set worst [number_after $results "worst slack" $out_dir/results.rpt]
+set total [number_after $results "total negative slack" $out_dir/results.rpt]
+
+set macros 0
+foreach cell [get_cells -filter {is_macro == true}] {
+  if {[lsearch -exact $boxes [get_property $cell ref_name]] < 0} {
+    incr macros
+  }
+}
+set cells [expr {$cells - [llength $boxes]}]
+
+set failing 0
+foreach line [split [read_report $out_dir/failing.rpt] "\n"] {
+  if {[string match "Endpoint *" $line]} {
+    incr failing
+  }
+}
+
+# Shorten the estimate's latest paths to start, end and the cells between.
+# A path between black boxes and ports belongs to another unit or to the top,
+# so it is listed but does not count for this unit's slack.
+proc outside {point} {
+  return [expr {[string first / $point] >= 0 || [string first . $point] < 0}]
+}
+
+set estimate [read_report $out_dir/estimate.rpt]
+set short [open $out_dir/paths_short.rpt w]
+puts $short [format "%9s  %5s  %s" slack cells "module: start -> end: cells by kind"]
+set estimate_slack ""
+set module $top
+set path ""
+foreach line [concat [split $estimate "\n"] {{}}] {
+  if {[regexp {^Module (\S+): period} $line -> module]} {
+  } elseif {[regexp {^Path from (\S+) to (\S+): .*, slack (-?[0-9.]+)$} $line -> start end slack]} {
+    set path [list $start $end $slack]
+    set kinds [dict create]
+    set levels 0
+  } elseif {$path ne "" && [regexp {^\s+[-0-9.]+\s+[-0-9.]+\s+[-0-9.]+\s+\d+\s+(\S+)} $line -> cell]} {
+    if {$levels > 0 || ![string match "DFF*" $cell]} {
+      regsub {x[0-9p]+_ASAP7_75t_[A-Z]+$} $cell {} kind
+      dict incr kinds $kind
+    }
+    incr levels
+  } elseif {$path ne "" && [string trim $line] eq ""} {
+    lassign $path start end slack
+    set start [point_name $start]
+    set end [point_name $end]
+    set counts {}
+    set length 0
+    foreach kind [lsort [dict keys $kinds]] {
+      lappend counts "[dict get $kinds $kind] $kind"
+      incr length [dict get $kinds $kind]
+    }
+    set glue [expr {$module eq $top && [llength $boxes] > 0 && [outside $start] && [outside $end] &&
+                    ([string first / $start] >= 0 || [string first / $end] >= 0)}]
+    if {!$glue && ($estimate_slack eq "" || $slack < $estimate_slack)} {
+      set estimate_slack $slack
+    }
+    puts $short [format "%9.1f  %5d  %s: %s -> %s: %s%s" $slack $length $module \
+      $start $end [join $counts ", "] [expr {$glue ? " (outside the unit)" : ""}]]
+    set path ""
+  }
+}
+close $short
+if {$estimate_slack eq ""} {
+  fail "no path with a slack in $out_dir/estimate.rpt"
+}
+
+# Summary
+set summary [open $out_dir/summary.txt w]
+puts $summary "design                          $unit"
+puts $summary "cells                           $cells"
+puts $summary "registers                       $registers"
+puts $summary "RAM macros                      $macros"
+puts $summary "area (um2)                      $area"
+puts $summary "worst setup slack (ps)          $estimate_slack"
+puts $summary "netlist worst slack (ps)        $worst"
+puts $summary "netlist total negative (ps)     $total"
+puts $summary "netlist failing endpoints       $failing"
+close $summary
+
+note "$unit: $cells cells, $registers registers, $macros RAM macros, area $area um2"
+note "$unit: worst setup slack $estimate_slack ps (layout estimate)"
+note "$unit: netlist before buffering: worst $worst ps, $failing failing endpoints"
+note "$unit: reports in $out_dir"
