@@ -1,0 +1,24 @@
+// fakeram7_256x32 simulation model
+
+// Synthesis and layout take the macro from its library instead. The model
+// holds its output between reads, which the RAM wrappers do not rely on.
+module fakeram7_256x32 (
+  input  logic        clk,
+  input  logic        ce_in,
+  input  logic        we_in,
+  input  logic [ 7:0] addr_in,
+  input  logic [31:0] wd_in,
+  output logic [31:0] rd_out
+);
+
+  logic [31:0] mem[256];
+
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      mem[addr_in] <= wd_in;
+    end else if (ce_in) begin
+      rd_out <= mem[addr_in];
+    end
+  end
+
+endmodule
