@@ -211,3 +211,42 @@ Decoding ``D(x)``
 
 The entry holds ``e`` in bits 15:11 and ``m`` in bits 10:0. Map entries of range
 bins ``N_r`` and above are not written.
+
+Throughput
+~~~~~~~~~~
+
+The stage transforms one channel of both range bins of a block every 64 cycles,
+so a pass over a block and two slots takes 2,048 cycles, or 1,024 cycles per
+tile. Each tile takes 512 read beats and gives 512 cube write beats. A memory
+that carries reads and writes in one shared beat per cycle is therefore fully
+busy at this rate, and one that takes a read beat and a write beat in the same
+cycle is half busy.
+
+The stage holds four tiles and two output halves. A half is busy from the first
+transform of its pass until its last cell has been read for the cube writes,
+so the writes of one pass must be done while the next pass is fed. To avoid
+losing that race on a shared memory, tile requests are deferred while a fed pass
+still waits for its cube writes, as long as both tiles of the next pass have
+already been requested. The writes then have the memory to themselves and the
+reads follow them.
+
+The figures below are for a full-size frame (``N_tx`` = 12, ``N_l`` = 128,
+``N_r`` = 256) with a read latency of 80 to 120 cycles. The steady-state rate
+is the difference between this frame and one with ``N_r`` = 128, divided by
+the difference in tiles. It leaves out the first tile load and the drain of the
+last pass, about 1,900 cycles per frame.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Cycles per tile, whole frame
+     - Cycles per tile, steady state
+   * - one beat per cycle, shared by reads and writes
+     - 1,025.2
+     - 1,024.0
+   * - one read beat and one write beat per cycle
+     - 1,025.2
+     - 1,024.0
+
+You can measure both with ``make doppler-rate``.

@@ -41,6 +41,9 @@ module mrs_doppler
   logic         [TILE_SLOT_W-1:0] tile_credit;
   logic         [   CREDIT_W-1:0] out_space;
   logic         [   CREDIT_W-1:0] out_credit;
+  logic         [   CREDIT_W-1:0] drain_owed;
+  logic                           tile_held;
+  logic                           read_defer;
 
   logic         [            1:0] tile_reserve;
   logic         [            1:0] tile_loaded;
@@ -53,6 +56,7 @@ module mrs_doppler
   logic         [ AXI_DATA_W-1:0] tile_wr_data;
 
   logic                           feed_pass_start;
+  logic                           feed_pass_end;
   logic                           feed_tile_take;
   logic                           feed_tile_release;
   logic                           tile_rd_en;
@@ -168,13 +172,25 @@ module mrs_doppler
       tile_credit <= '0;
       out_space   <= CREDIT_W'(2);
       out_credit  <= '0;
+      drain_owed  <= '0;
+      tile_held   <= 1'b0;
     end else begin
       tile_space  <= tile_space - TILE_SLOT_W'(tile_reserve) + TILE_SLOT_W'(feed_tile_release);
       tile_credit <= tile_credit + TILE_SLOT_W'(tile_loaded) - TILE_SLOT_W'(feed_tile_take);
       out_space   <= out_space - CREDIT_W'(feed_pass_start) + CREDIT_W'(drain_pass_done);
       out_credit  <= out_credit + CREDIT_W'(post_pass_done) - CREDIT_W'(drain_pass_start);
+      drain_owed  <= drain_owed + CREDIT_W'(feed_pass_end) - CREDIT_W'(drain_pass_done);
+      tile_held   <= feed_tile_take || (tile_held && !feed_tile_release);
     end
   end
+
+  // Defer tile requests while a fed pass still waits for its cube writes, as long as
+  // the next pass has both its tiles requested. Reads and writes can share one beat
+  // per cycle at the memory, and a fair split there would leave the drain too slow to
+  // free its half before the feed needs it again.
+  assign read_defer = (drain_owed != '0)
+                    && (tile_space + TILE_SLOT_W'(tile_held)
+                        <= TILE_SLOT_W'(TILE_SLOTS - PAIR_SLOTS));
 
   // Tile reads
   mrs_doppler_rd u_rd (
@@ -186,6 +202,7 @@ module mrs_doppler
     .blocks    (blocks),
     .pairs     (pairs),
     .odd_tx    (odd_tx),
+    .defer     (read_defer),
     .tile_space(tile_space),
     .reserve   (tile_reserve),
     .loaded    (tile_loaded),
@@ -239,6 +256,7 @@ module mrs_doppler
     .out_free    (out_space != '0),
     .tile_zero   (tile_zero),
     .pass_start  (feed_pass_start),
+    .pass_end    (feed_pass_end),
     .tile_take   (feed_tile_take),
     .tile_release(feed_tile_release),
     .rd_en       (tile_rd_en),

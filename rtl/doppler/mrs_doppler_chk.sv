@@ -38,6 +38,9 @@ module mrs_doppler_chk
   input logic [TILE_SLOT_W-1:0] tile_credit,
   input logic [            1:0] out_space,
   input logic [            1:0] out_credit,
+  input logic [            1:0] drain_owed,
+  input logic                   read_defer,
+  input logic                   read_open,
   input logic                   tile_wr_valid,
   input logic [  TILE_ID_W-1:0] tile_wr_slot,
   input logic                   tile_rd_en,
@@ -97,6 +100,8 @@ module mrs_doppler_chk
   assert property (run |-> 4'(tile_space) + 4'(tile_credit) <= 4'(TILE_SLOTS));
   a_out_halves :
   assert property (run |-> 3'(out_space) + 3'(out_credit) <= 3'd2);
+  a_drain_owed :
+  assert property (run |-> drain_owed <= 2'd2);
   a_tile_slot_exclusive :
   assert property (tile_wr_valid && tile_rd_en |-> tile_wr_slot != tile_rd_slot);
   a_out_half_exclusive :
@@ -137,6 +142,8 @@ module mrs_doppler_chk
   cover property (tile_credit == TILE_SLOT_W'(TILE_SLOTS));
   c_output_waits :
   cover property (out_credit == 2'd2);
+  c_read_deferred :
+  cover property (read_defer && read_open);
   c_outstanding_full :
   cover property (dc_outstanding == 7'd64);
 

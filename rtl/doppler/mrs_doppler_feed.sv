@@ -19,6 +19,7 @@ module mrs_doppler_feed
   input  logic                  out_free,
   input  logic [TILE_SLOTS-1:0] tile_zero,
   output logic                  pass_start,
+  output logic                  pass_end,
   output logic                  tile_take,
   output logic                  tile_release,
 
@@ -58,7 +59,6 @@ module mrs_doppler_feed
   logic                        half;
   logic                        last_pass;
   logic                        finished;
-  logic                        pass_done;
   logic                        window_end;
   logic        [PAIR_CH_W-1:0] next_channel;
   logic                        end_of_pass;
@@ -82,7 +82,7 @@ module mrs_doppler_feed
     .clk     (clk),
     .rst_n   (rst_n),
     .clear   (clear),
-    .advance (pass_done),
+    .advance (pass_end),
     .blocks  (blocks),
     .pairs   (pairs),
     .block   (block),
@@ -116,7 +116,7 @@ module mrs_doppler_feed
                      && ((next_channel != '0) || out_free);
   assign run_next = window_end && can_run;
 
-  assign pass_done = end_of_pass;
+  assign pass_end = end_of_pass;
   assign pass_start = run_next && (next_channel == '0);
   assign tile_take = run_next && tile_first;
   assign tile_release = window_end && active && (channel[RX_W-1:0] == RX_W'(N_RX - 1));

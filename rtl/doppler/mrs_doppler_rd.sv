@@ -16,6 +16,7 @@ module mrs_doppler_rd
   input logic                   odd_tx,
 
   // Tile slots
+  input  logic                   defer,
   input  logic [TILE_SLOT_W-1:0] tile_space,
   output logic [            1:0] reserve,
   output logic [            1:0] loaded,
@@ -49,6 +50,8 @@ module mrs_doppler_rd
   logic                          last_pair;
   logic                          finished;
   logic                          req_sel;
+  logic                          req_open;
+  logic                          req_stalled;
   logic    [      TILE_ID_W-1:0] next_slot;
   logic    [      TILE_ID_W-1:0] upper_slot;
   logic                          has_upper;
@@ -86,7 +89,8 @@ module mrs_doppler_rd
   assign has_upper = !(last_pair && odd_tx);
   assign need = has_upper ? 2'd1 : 2'd2;
 
-  assign tile_rd.req_valid = run && !finished && expect_room && (tile_space >= TILE_SLOT_W'(need));
+  assign req_open = run && !finished && expect_room && (tile_space >= TILE_SLOT_W'(need));
+  assign tile_rd.req_valid = req_open && (!defer || req_stalled);
   assign tile_rd.req.slot = slot;
   assign tile_rd.req.block = block;
   assign tile_rd.req.tx = TX_W'({pair, req_sel});
@@ -106,6 +110,15 @@ module mrs_doppler_rd
       req_sel <= 1'b0;
     end else if (req_fire) begin
       req_sel <= !req_sel && has_upper;
+    end
+  end
+
+  // Keep a request up once shown, even when a deferral arrives
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      req_stalled <= 1'b0;
+    end else begin
+      req_stalled <= tile_rd.req_valid && !tile_rd.req_ready;
     end
   end
 

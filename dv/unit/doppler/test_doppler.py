@@ -344,20 +344,27 @@ def main():
     parser.add_argument("--rate", action="store_true")
     parser.add_argument("--only")
     parser.add_argument("--rate-range", type=int, default=256)
+    parser.add_argument("--bus", choices=["shared", "split"], default="shared",
+                        help="rate memory model: one beat per cycle for reads and writes "
+                             "together, or one of each")
     args = parser.parse_args()
     args.sim = os.path.abspath(args.sim)
     args.work = os.path.abspath(args.work)
     os.makedirs(args.work, exist_ok=True)
 
     if args.rate:
+        knobs = {"lat_min": 80, "lat_max": 120, "tile_ready": 100, "dc_req_ready": 100,
+                 "rsp_lat_min": 80, "rsp_lat_max": 120}
+        if args.bus == "split":
+            knobs.update({"tile_gap": 0, "dc_data_ready": 100})
+        sizes = [args.rate_range] + ([args.rate_range // 4 * 2] if args.rate_range >= 4 else [])
         scenarios = [{
-            "name": "rate",
-            "shared_bw": True,
-            "knobs": {"lat_min": 80, "lat_max": 120, "tile_ready": 100, "dc_req_ready": 100,
-                      "rsp_lat_min": 80, "rsp_lat_max": 120},
-            "frames": [{"slot": 0, "n_tx": 12, "n_loop": 128, "n_range": args.rate_range,
+            "name": f"rate_{args.bus}",
+            "shared_bw": args.bus == "shared",
+            "knobs": knobs,
+            "frames": [{"slot": 0, "n_tx": 12, "n_loop": 128, "n_range": n_range,
                         "shift": 0x7F, "set": 0, "kind": "tone", "amplitude": 12000,
-                        "check": False}],
+                        "check": False} for n_range in sizes],
         }]
     else:
         with open(args.cases, encoding="ascii") as handle:
@@ -372,8 +379,13 @@ def main():
         passed += 0 if scenario_failed else 1
         if args.rate:
             for cycles, tiles in rates:
-                print(f"test_doppler: {tiles} tiles in {cycles} cycles, "
+                print(f"test_doppler: {args.bus} bus: {tiles} tiles in {cycles} cycles, "
                       f"{cycles / tiles:.1f} cycles per tile (target 1024)")
+            # Leave out the first tile load and the last drain
+            if len(rates) == 2 and rates[0][1] != rates[1][1]:
+                added = (rates[0][0] - rates[1][0]) / (rates[0][1] - rates[1][1])
+                print(f"test_doppler: {args.bus} bus: {added:.1f} cycles per tile without the "
+                      f"first load and the last drain")
     print(f"{passed} passed, {len(scenarios) - passed if not args.only else int(failed)} failed")
     return 1 if failed else 0
 

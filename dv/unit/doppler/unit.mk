@@ -24,6 +24,9 @@ test-doppler: $(DOPPLER_SIM)
 	  --cases dv/tests/cases/doppler_cases.json --seed $(SEED) --run-args "$(VL_RUN)"
 
 doppler-rate: $(DOPPLER_SIM)
-	@echo "== doppler: cycles per tile"
+	@echo "== doppler: cycles per tile, reads and writes sharing one beat per cycle"
 	$(PYTHON) dv/unit/doppler/test_doppler.py --sim $(DOPPLER_SIM) --work $(DOPPLER_BUILD)/rate \
-	  --rate --seed $(SEED) --run-args "$(VL_RUN)"
+	  --rate --bus shared --seed $(SEED) --run-args "$(VL_RUN)"
+	@echo "== doppler: cycles per tile, one read and one write beat per cycle"
+	$(PYTHON) dv/unit/doppler/test_doppler.py --sim $(DOPPLER_SIM) --work $(DOPPLER_BUILD)/rate \
+	  --rate --bus split --seed $(SEED) --run-args "$(VL_RUN)"
