@@ -141,37 +141,83 @@ Resets
 ------
 
 Both resets are synchronous and active low. Hold each low for at least one
-cycle.
+cycle. The block registers them before use. It enters reset in the cycle after
+``rst_n`` or ``axi_rst_n`` is first sampled low, and it leaves reset in the cycle
+after both are sampled high. Its control state is cleared at the end of every
+cycle that it spends in reset. Table and buffer contents are undefined
+afterwards.
+
+The table below counts from cycle ``n``, the first cycle in which a reset input
+is low, to cycle ``m``, the first cycle in which both are high again. The block
+is in reset from cycle ``n + 1`` to cycle ``m``. The AXI outputs are described
+with each reset further below.
+
+.. list-table:: Ports around a reset
+   :header-rows: 1
+   :widths: 16 28 28 28
+
+   * - Cycle
+     - ``pready``, ``pslverr``, ``prdata``
+     - ``s_axis_tready``
+     - ``irq``
+   * - ``n``
+     - as outside reset
+     - as outside reset
+     - as outside reset
+   * - ``n + 1``, first in reset
+     - set by cycle ``n``
+     - set by cycle ``n``
+     - set by cycle ``n``
+   * - ``n + 2`` to ``m``
+     - low, low, zero
+     - low
+     - low
+   * - ``m + 1``, first after reset
+     - low, and a transfer in its first access cycle is decided
+     - low
+     - low
+   * - ``m + 2``
+     - as outside reset
+     - high
+     - as outside reset
+
+A transfer that completes in cycle ``n + 1`` was decided in cycle ``n`` and took
+effect before the reset, which then clears that effect with the rest of the
+state. A transfer whose first access cycle falls in cycles ``n + 1`` to ``m``
+waits and is decided in cycle ``m + 1`` on the reset register state (see
+`Registers`_).
+
+Stream beats that the block has accepted and not judged by the end of cycle
+``n`` are lost, and so is a beat accepted in cycle ``n + 1``. After the reset the
+block discards every stream beat, frame starts included, until the first
+configuration commit. The first frame start after that commit begins frame 0.
 
 ``rst_n`` alone
-   Clears all control state of the block except the AXI port guard. Table and
-   buffer contents are undefined afterwards. While ``rst_n`` is low,
-   ``s_axis_tready``, ``pready`` and ``irq`` are low. An APB transfer in progress
-   waits and completes after reset on the reset register state.
+   Clears all control state of the block except the AXI port guard.
 
-   AXI transfers can be in flight when ``rst_n`` falls, because the interconnect
-   is shared with the CPU cluster. The port guard keeps the AR, AW and W outputs
-   in registers of its own. A request whose VALID is high when ``rst_n`` falls is
-   held unchanged until it is accepted. The guard counts the outstanding reads,
-   the outstanding writes and the W beats still owed. It completes owed W beats
-   with ``wstrb`` zero and ``wdata`` zero and the correct ``wlast``, and it
-   accepts and discards R and B responses. It holds back new requests from the
-   block until every count is zero, also after ``rst_n`` has risen.
+   AXI transfers can be in flight when the block enters reset, because the
+   interconnect is shared with the CPU cluster. The port guard keeps the AR, AW
+   and W outputs in registers of its own. A request whose VALID is high when the
+   block enters reset is held unchanged until it is accepted. The guard counts
+   the outstanding reads, the outstanding writes and the W beats still owed. It
+   completes owed W beats with ``wstrb`` zero and ``wdata`` zero and the correct
+   ``wlast``, and it accepts and discards R and B responses. It holds back new
+   requests from the block until every count is zero, also after the block has
+   left reset.
 
 ``axi_rst_n`` alone
-   Resets the port guard and everything that ``rst_n`` resets. While it is low,
-   every AXI VALID output (``awvalid``, ``wvalid``, ``arvalid``) and every AXI
-   READY output (``rready``, ``bready``) is low, and the guard's counts are
-   cleared. Assert it together with the reset of the interconnect, which drops
-   all transfers in flight, so that no response is awaited afterwards.
+   Resets the port guard and everything that ``rst_n`` resets. The guard takes
+   ``axi_rst_n`` as it comes, not through the register. In every cycle in which
+   ``axi_rst_n`` is low, every AXI VALID output (``awvalid``, ``wvalid``,
+   ``arvalid``) and every AXI READY output (``rready``, ``bready``) is low, and
+   the guard's counts are cleared. The VALID outputs stay low until the block
+   has left reset, and ``rready`` and ``bready`` are high again from cycle
+   ``m + 1``. Assert ``axi_rst_n`` together with the reset of the interconnect,
+   which drops all transfers in flight, so that no response is awaited
+   afterwards.
 
 Both together
    The same as ``axi_rst_n`` alone.
-
-After either reset the block discards every stream beat (``s_axis_tready`` high),
-frame starts included, until the first configuration commit. The first frame
-start after that commit begins frame 0. An APB access and a stream beat are both
-accepted in the first cycle after reset ends.
 
 Sample stream and frame geometry
 --------------------------------
@@ -206,10 +252,20 @@ The range FFT always has 256 points, and samples ``N_s`` to 255 are zero. Only
 range bins 0 to ``N_r - 1`` are kept. The Doppler FFT always has 128 points, and
 loops ``N_l`` to 127 are zero.
 
-A frame starts when ingest sees a beat with the frame-start flag and the frame
-is admitted (see `Sequencing`_). Until it is admitted, ``s_axis_tready`` stays
-low and ``CNT_STALL`` counts every such cycle. Outside a frame, beats without the
-frame-start flag are discarded and counted in ``CNT_DISCARD``.
+The block takes beats into an input buffer of two beats and judges each beat
+as it leaves the buffer, at the earliest in the cycle after it was accepted.
+``s_axis_tready`` is high in every cycle in which the buffer holds fewer than two
+beats, except in reset and the first cycle after it, so a source that is not
+held back can send one beat per cycle. The rules of this section and of
+`Configuration`_ apply to a beat in the cycle in which it is judged.
+
+A frame starts when ingest judges a beat with the frame-start flag and the frame
+is admitted (see `Sequencing`_). Until it is admitted, the frame start waits at
+the head of the input buffer, and ``CNT_STALL`` counts every such cycle. The
+buffer still accepts the beat that follows the frame start and is then full, so
+``s_axis_tready`` stays low until the frame start leaves the buffer after its
+admission. Outside a frame, beats without the frame-start flag are discarded and
+counted in ``CNT_DISCARD``.
 
 .. list-table:: Line violations
    :header-rows: 1
@@ -258,10 +314,10 @@ always allowed. A commit is refused with PSLVERR, and nothing is armed, when the
 pending geometry breaks the limits above. A commit while ``STATUS.ARMED`` is 1
 is accepted and changes nothing.
 
-A commit or a pending-set write that completes in the same cycle as a frame
-admission is judged on the state before that admission. So a write in that
-cycle gets PSLVERR if the set was armed, and a commit in that cycle arms the set
-for the following admission.
+A commit or a pending-set write that is decided in the cycle of a frame
+admission (see `Registers`_) is judged on the state before that admission. So a
+write decided in that cycle gets PSLVERR if the set was armed, and a commit
+decided in that cycle arms the set for the following admission.
 
 Tables
 ------
@@ -327,8 +383,8 @@ The large tables (IDs 5 and 6) have one copy. Set ``CTRL.ANGLE_HOLD`` to stop ne
 angle stages from starting, wait for ``STATUS.ANGLE_BUSY`` to read 0, and then
 write them. A ``TBL_DATA`` write to a large table while ``ANGLE_HOLD`` is 0 or an
 angle stage runs gets PSLVERR and has no effect. A write to ``CTRL`` that sets
-``ANGLE_HOLD`` in the same cycle as an angle stage starts does not stop that
-stage.
+``ANGLE_HOLD`` and is decided in the cycle in which an angle stage starts does
+not stop that stage.
 
 Sequencing
 ----------
@@ -405,9 +461,10 @@ entries and write the number consumed to ``RING_TAIL``. Both are free-running
 32-bit counts. The block writes entry ``k`` only when
 ``k - RING_TAIL < 2^RING_SIZE`` (modulo 2^32), and while the ring is full it stops
 and sets ``STATUS.RING_FULL`` and ``IRQ_STATUS.RING_FULL``. Keep ``RING_TAIL`` at
-or below ``RING_HEAD``. Reading ``RING_HEAD`` in the cycle it advances returns
-the old value. Writing ``RING_TAIL`` in the cycle an entry is issued is allowed,
-and the new tail counts from the next cycle.
+or below ``RING_HEAD``. A read of ``RING_HEAD`` decided in the cycle in which it
+advances returns the old value. A write of ``RING_TAIL`` decided in the cycle in
+which an entry is issued is allowed, and the new tail counts from the next
+cycle.
 
 Every entry carries the frame number and a sequence number within the frame.
 Records of frame ``n`` have sequence 0 to ``R - 1`` and the summary has sequence
@@ -582,10 +639,36 @@ Registers
 ---------
 
 Registers are 32 bits wide. Bits not listed read as zero and ignore writes.
-Writes honour ``PSTRB``. Every access completes in the cycle after its setup
-phase (``pready`` is high in the access phase) unless the block is in reset.
-Counters wrap at 2^32 and are cleared only by reset. A read in the cycle a
-counter updates returns the value before the update.
+Writes honour ``PSTRB``. Counters wrap at 2^32 and are cleared only by reset.
+
+Every transfer has one wait state, so its access phase lasts two cycles. The
+block decides the transfer in the first of them, on the state of that cycle: a
+read returns the register's value in that cycle, a write takes effect at the
+end of it, and PSLVERR is judged there. The second cycle presents the response.
+A read decided in the cycle in which a counter updates returns the value before
+the update. A transfer whose first access cycle falls in reset waits and is
+decided in the first cycle after the reset (see `Resets`_).
+
+.. list-table:: APB transfer
+   :header-rows: 1
+   :widths: 22 14 14 50
+
+   * - Cycle
+     - ``penable``
+     - ``pready``
+     - Block
+   * - setup
+     - 0
+     - 0
+     - waits
+   * - first access
+     - 1
+     - 0
+     - decides the transfer, and a write takes effect at the end of the cycle
+   * - second access
+     - 1
+     - 1
+     - presents ``prdata`` (zero for a write) and ``pslverr``
 
 .. list-table:: Control and status
    :header-rows: 1
@@ -844,19 +927,23 @@ Meeting points
 
    * - Requests
      - Outcome
-   * - pending-set write or commit in the cycle of a frame admission
+   * - pending-set write or commit decided in the cycle of a frame admission
      - judged on the state before the admission (see `Configuration`_)
    * - ``TBL_DATA`` write to a small-table set in use
      - PSLVERR, no effect
-   * - ``TBL_DATA`` write to a set in the cycle a frame naming it is admitted
+   * - ``TBL_DATA`` write to a set, decided in the cycle in which a frame naming it is admitted
      - judged on the in-use state before the admission, so the write lands; do not rely on it
    * - large-table write without ``ANGLE_HOLD`` or with an angle stage running
      - PSLVERR, no effect
    * - frame start while its slot is still owned
-     - ``s_axis_tready`` low and ``CNT_STALL`` counts until the slot is released
-   * - ``RING_TAIL`` write while the writer checks for room
+     - the frame start waits in the input buffer, ``CNT_STALL`` counts until the slot is released, and ``s_axis_tready`` is low once the buffer is full
+   * - first commit while beats wait in the input buffer
+     - the beats are judged on the state after the commit, like every later beat
+   * - ``RING_TAIL`` write decided while the writer checks for room
      - the writer uses the tail of the previous cycle
-   * - counter read as it updates, W1C write as an event sets the bit
+   * - counter read decided as it updates, W1C write decided as an event sets the bit
      - the read returns the old value; the event wins over the clear
+   * - APB transfer decided in the cycle before the block enters reset
+     - completes in the first cycle in reset; the reset clears its effect (see `Resets`_)
    * - memory requests of several clients
      - round robin among clients with a request ready; the order between clients is free, and each client's transfers complete in its own order

@@ -14,6 +14,7 @@ rtl/if/mrs_prod_if.sv
 rtl/common/mrs_ram_1p.sv
 rtl/common/mrs_ram_1r1w.sv
 rtl/common/mrs_fifo.sv
+rtl/common/mrs_reset_reg.sv
 rtl/common/mrs_cmul.sv
 rtl/common/mrs_div.sv
 rtl/common/fakeram7_256x32.sv

@@ -29,9 +29,9 @@ module mrs_ctrl
 
   logic                                               admit;
   logic                                               admit_slot;
-  mrs_cfg_t                                           ctx           [2];
-  mrs_owner_e                                         rc_owner      [2];
-  mrs_owner_e                                         dc_owner      [2];
+  mrs_cfg_t                                           ctx             [2];
+  mrs_owner_e                                         rc_owner        [2];
+  mrs_owner_e                                         dc_owner        [2];
   logic       [               FRAME_W-1:0]            frame_next;
   logic                                               acq_busy;
   logic                                               doppler_busy;
@@ -40,10 +40,10 @@ module mrs_ctrl
   logic       [                       1:0]            set_in_use;
   logic       [                      31:0]            status_flags;
 
-  mrs_fstat_t                                         fstat         [2];
+  mrs_fstat_t                                         fstat           [2];
   logic       [               CNT_NUM-1:0][CNT_W-1:0] counters;
   logic       [                 IRQ_W-1:0]            irq_status;
-  logic       [                 IRQ_W-1:0]            irq_enable;
+  logic       [                 IRQ_W-1:0]            irq_enable_next;
   logic       [                 IRQ_W-1:0]            irq_clear;
   logic       [                 ERR_W-1:0]            err_status;
   logic       [                 ERR_W-1:0]            err_clear;
@@ -68,33 +68,33 @@ module mrs_ctrl
 
   // Register file
   mrs_ctrl_regs u_regs (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .apb          (apb),
-    .tbl          (tbl),
-    .admit        (admit),
-    .set_in_use   (set_in_use),
-    .angle_busy   (angle_busy),
-    .status_flags (status_flags),
-    .frame_next   (frame_next),
-    .ring_head    (evt.ring_head),
-    .irq_status   (irq_status),
-    .err_status   (err_status),
-    .clip_flags   (clip_flags),
-    .counters     (counters),
-    .irq_clear    (irq_clear),
-    .err_clear    (err_clear),
-    .clip_clear   (clip_clear),
-    .irq_enable   (irq_enable),
-    .pending      (pending),
-    .armed        (armed),
-    .configured   (configured),
-    .angle_hold   (angle_hold),
-    .ring_base    (ring_base),
-    .ring_size_log(ring_size_log),
-    .ring_tail    (ring_tail),
-    .coal_count   (coal_count),
-    .coal_timeout (coal_timeout)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .apb            (apb),
+    .tbl            (tbl),
+    .admit          (admit),
+    .set_in_use     (set_in_use),
+    .angle_busy     (angle_busy),
+    .status_flags   (status_flags),
+    .frame_next     (frame_next),
+    .ring_head      (evt.ring_head),
+    .irq_status     (irq_status),
+    .err_status     (err_status),
+    .clip_flags     (clip_flags),
+    .counters       (counters),
+    .irq_clear      (irq_clear),
+    .err_clear      (err_clear),
+    .clip_clear     (clip_clear),
+    .irq_enable_next(irq_enable_next),
+    .pending        (pending),
+    .armed          (armed),
+    .configured     (configured),
+    .angle_hold     (angle_hold),
+    .ring_base      (ring_base),
+    .ring_size_log  (ring_size_log),
+    .ring_tail      (ring_tail),
+    .coal_count     (coal_count),
+    .coal_timeout   (coal_timeout)
   );
 
   // Sequencer
@@ -135,11 +135,13 @@ module mrs_ctrl
     .irq_clear       (irq_clear),
     .err_clear       (err_clear),
     .clip_clear      (clip_clear),
+    .irq_enable_next (irq_enable_next),
     .fstat           (fstat),
     .counters        (counters),
     .irq_status      (irq_status),
     .err_status      (err_status),
-    .clip_flags      (clip_flags)
+    .clip_flags      (clip_flags),
+    .irq             (irq)
   );
 
   // Configuration outputs
@@ -156,8 +158,5 @@ module mrs_ctrl
   assign cfg.ring_tail     = ring_tail;
   assign cfg.coal_count    = coal_count;
   assign cfg.coal_timeout  = coal_timeout;
-
-  // Interrupt, low in reset
-  assign irq               = rst_n && |(irq_status & irq_enable);
 
 endmodule

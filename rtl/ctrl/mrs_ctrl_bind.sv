@@ -30,8 +30,9 @@ bind mrs_ctrl mrs_ctrl_regs_chk u_regs_chk (
   .penable   (apb.penable),
   .pready    (apb.pready),
   .pslverr   (apb.pslverr),
+  .prdata    (apb.prdata),
   .tbl_wr    (tbl.wr),
   .irq       (irq),
   .irq_status(irq_status),
-  .irq_enable(irq_enable)
+  .irq_enable(u_regs.irq_enable_q)
 );

@@ -25,7 +25,7 @@ module mrs_ctrl_regs
   output logic [  IRQ_W-1:0]            irq_clear,
   output logic [  ERR_W-1:0]            err_clear,
   output logic [   N_RX-1:0]            clip_clear,
-  output logic [  IRQ_W-1:0]            irq_enable,
+  output logic [  IRQ_W-1:0]            irq_enable_next,
 
   // Configuration
   output mrs_cfg_t                              pending,
@@ -104,10 +104,16 @@ module mrs_ctrl_regs
   logic                                       tbl_set_q;
   logic          [           TBL_INDEX_W-1:0] tbl_index_q;
 
+  // Registered response
+  logic                                       pready_q;
+  logic                                       pslverr_q;
+  logic          [                      31:0] prdata_q;
+
   // Access decode
   mrs_reg_addr_t                              addr;
   logic          [           CNT_INDEX_W-1:0] counter_index;
-  logic                                       access;
+  logic          [                 CNT_W-1:0] counter_view;
+  logic                                       decide;
   logic                                       write;
   logic          [                      31:0] byte_mask;
   logic          [                      31:0] read_view;
@@ -126,9 +132,20 @@ module mrs_ctrl_regs
 
   assign addr = apb.paddr[APB_ADDR_W-1:2];
   assign counter_index = CNT_INDEX_W'(addr - REG_CNT_FIRST);
-  assign access = apb.psel && apb.penable && rst_n;
-  assign write = access && apb.pwrite;
+  // Decide each transfer in its first access cycle and answer in the second
+  assign decide = apb.psel && apb.penable && !pready_q && rst_n;
+  assign write = decide && apb.pwrite;
   assign byte_mask = {{8{apb.pstrb[3]}}, {8{apb.pstrb[2]}}, {8{apb.pstrb[1]}}, {8{apb.pstrb[0]}}};
+
+  // Select the addressed counter, zero beyond the last one
+  always_comb begin
+    counter_view = '0;
+    for (int c = 0; c < CNT_NUM; c++) begin
+      if (counter_index == CNT_INDEX_W'(c)) begin
+        counter_view = counters[c];
+      end
+    end
+  end
 
   // Read view of the addressed register
   always_comb begin
@@ -207,7 +224,7 @@ module mrs_ctrl_regs
       REG_DC_BASE1_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base1[AXI_ADDR_W-1:32];
       default: begin
         if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_NUM)) begin
-          read_view = counters[counter_index];
+          read_view = counter_view;
           read_only = 1'b1;
         end else begin
           mapped = 1'b0;
@@ -269,10 +286,22 @@ module mrs_ctrl_regs
 
   assign write_ok = write && !refused;
 
-  // APB response
-  assign apb.pready = rst_n;
-  assign apb.pslverr = access && refused;
-  assign apb.prdata = (access && !apb.pwrite) ? read_view : '0;
+  // Register the response, zero outside the cycle that completes a transfer
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pready_q  <= 1'b0;
+      pslverr_q <= 1'b0;
+      prdata_q  <= '0;
+    end else begin
+      pready_q  <= decide;
+      pslverr_q <= decide && refused;
+      prdata_q  <= (decide && !apb.pwrite) ? read_view : '0;
+    end
+  end
+
+  assign apb.pready  = pready_q;
+  assign apb.pslverr = pslverr_q;
+  assign apb.prdata  = prdata_q;
 
   // Commit, arm and admission
   always_ff @(posedge clk) begin
@@ -293,7 +322,6 @@ module mrs_ctrl_regs
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       angle_hold_q   <= 1'b0;
-      irq_enable_q   <= '0;
       coal_count_q   <= '0;
       coal_timeout_q <= '0;
       ring_base_q    <= '0;
@@ -305,7 +333,6 @@ module mrs_ctrl_regs
     end else if (write_ok) begin
       case (addr)
         REG_CTRL:         angle_hold_q <= merged[CTRL_ANGLE_HOLD];
-        REG_IRQ_ENABLE:   irq_enable_q <= merged[IRQ_W-1:0];
         REG_COAL_COUNT:   coal_count_q <= merged[15:0];
         REG_COAL_TIMEOUT: coal_timeout_q <= merged[23:0];
         REG_RING_BASE_LO: ring_base_q[31:RING_BASE_LSB] <= merged[31:RING_BASE_LSB];
@@ -368,7 +395,7 @@ module mrs_ctrl_regs
     end
   end
 
-  // Table write port, one cycle after the access
+  // Table write port, one cycle after the decision
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       tbl.wr <= 1'b0;
@@ -386,12 +413,26 @@ module mrs_ctrl_regs
     end
   end
 
-  // Write-one-to-clear strobes
+  // Interrupt enable and write-one-to-clear strobes. These registers never
+  // refuse a write, so their strobes skip the refusal and read-view logic to
+  // keep the path from the port to the interrupt line short.
+  assign irq_enable_next = (write && (addr == REG_IRQ_ENABLE)) ?
+      (irq_enable_q & ~byte_mask[IRQ_W-1:0]) | (apb.pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) :
+      irq_enable_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_enable_q <= '0;
+    end else begin
+      irq_enable_q <= irq_enable_next;
+    end
+  end
+
   always_comb begin
     irq_clear  = '0;
     err_clear  = '0;
     clip_clear = '0;
-    if (write_ok) begin
+    if (write) begin
       case (addr)
         REG_IRQ_STATUS: irq_clear = apb.pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
         REG_ERR_STATUS: err_clear = apb.pwdata[ERR_W-1:0] & byte_mask[ERR_W-1:0];
@@ -402,16 +443,15 @@ module mrs_ctrl_regs
   end
 
   // Outputs
-  assign pending       = pending_q;
-  assign armed         = armed_q;
-  assign configured    = configured_q;
-  assign angle_hold    = angle_hold_q;
-  assign irq_enable    = irq_enable_q;
-  assign ring_base     = ring_base_q;
+  assign pending = pending_q;
+  assign armed = armed_q;
+  assign configured = configured_q;
+  assign angle_hold = angle_hold_q;
+  assign ring_base = ring_base_q;
   assign ring_size_log = ring_size_q;
-  assign ring_tail     = ring_tail_q;
-  assign coal_count    = coal_count_q;
-  assign coal_timeout  = coal_timeout_q;
+  assign ring_tail = ring_tail_q;
+  assign coal_count = coal_count_q;
+  assign coal_timeout = coal_timeout_q;
 
   // PPROT and the byte offset are ignored
   logic unused_inputs;

@@ -1,23 +1,34 @@
 // Register port checker
 
 module mrs_ctrl_regs_chk (
-  input logic       clk,
-  input logic       rst_n,
-  input logic       psel,
-  input logic       penable,
-  input logic       pready,
-  input logic       pslverr,
-  input logic       tbl_wr,
-  input logic       irq,
-  input logic [4:0] irq_status,
-  input logic [4:0] irq_enable
+  input logic        clk,
+  input logic        rst_n,
+  input logic        psel,
+  input logic        penable,
+  input logic        pready,
+  input logic        pslverr,
+  input logic [31:0] prdata,
+  input logic        tbl_wr,
+  input logic        irq,
+  input logic [ 4:0] irq_status,
+  input logic [ 4:0] irq_enable
 );
 
-  // Every access completes in its access phase outside reset
-  a_pready :
-  assert property (@(posedge clk) pready == rst_n);
-  a_pslverr_access :
-  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable);
+  // One wait state: PREADY follows the first access cycle and nothing else
+  a_pready_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
+  a_pready_only :
+  assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable && !pready) |=> !pready);
+
+  // Response only with PREADY
+  a_pslverr_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> pready);
+  a_prdata_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !pready |-> (prdata == '0));
+
+  // Register outputs are cleared by the first reset cycle
+  a_reset_outputs :
+  assert property (@(posedge clk) !rst_n |=> !pready && !pslverr && !irq);
 
   // One table write per APB access
   a_tbl_wr_pulse :

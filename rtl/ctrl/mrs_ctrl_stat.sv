@@ -20,11 +20,15 @@ module mrs_ctrl_stat
   input logic [ERR_W-1:0] err_clear,
   input logic [ N_RX-1:0] clip_clear,
 
+  // Interrupt enable after this cycle
+  input logic [IRQ_W-1:0] irq_enable_next,
+
   output mrs_fstat_t                          fstat     [2],
   output logic       [CNT_NUM-1:0][CNT_W-1:0] counters,
   output logic       [  IRQ_W-1:0]            irq_status,
   output logic       [  ERR_W-1:0]            err_status,
-  output logic       [   N_RX-1:0]            clip_flags
+  output logic       [   N_RX-1:0]            clip_flags,
+  output logic                                irq
 );
 
   localparam logic [15:0] SAT_MAX = 16'hFFFF;
@@ -33,7 +37,9 @@ module mrs_ctrl_stat
   logic       [CNT_NUM-1:0][CNT_W-1:0] counters_q;
   logic       [CNT_NUM-1:0]            count;
   logic       [  IRQ_W-1:0]            irq_q;
+  logic       [  IRQ_W-1:0]            irq_next;
   logic       [  IRQ_W-1:0]            irq_set;
+  logic                                irq_line_q;
   logic       [  ERR_W-1:0]            err_q;
   logic       [  ERR_W-1:0]            err_set;
   logic       [   N_RX-1:0]            clip_q;
@@ -141,6 +147,8 @@ module mrs_ctrl_stat
   end
 
   // Sticky bits, an event wins over a clear in the same cycle
+  assign irq_next = (irq_q & ~irq_clear) | irq_set;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       err_q  <= '0;
@@ -148,8 +156,18 @@ module mrs_ctrl_stat
       clip_q <= '0;
     end else begin
       err_q  <= (err_q & ~err_clear) | err_set;
-      irq_q  <= (irq_q & ~irq_clear) | irq_set;
+      irq_q  <= irq_next;
       clip_q <= (clip_q & ~clip_clear) | evt.clip;
+    end
+  end
+
+  // Register the interrupt line from the next status and enable, so that it
+  // changes in the same cycle as the registers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      irq_line_q <= 1'b0;
+    end else begin
+      irq_line_q <= |(irq_next & irq_enable_next);
     end
   end
 
@@ -158,6 +176,7 @@ module mrs_ctrl_stat
   assign irq_status = irq_q;
   assign err_status = err_q;
   assign clip_flags = clip_q;
+  assign irq        = irq_line_q;
 
   // The head count is read by the register file directly
   logic unused_evt;

@@ -21,6 +21,13 @@ module mrs_ingest
 );
 
   localparam int unsigned BUF_DEPTH = 2 ** BUF_ADDR_W;
+  localparam int unsigned BEAT_W = AXIS_DATA_W + AXIS_USER_W + 1;
+
+  logic                   beat_valid;
+  logic                   beat_ready;
+  logic [AXIS_DATA_W-1:0] beat_data;
+  logic [AXIS_USER_W-1:0] beat_user;
+  logic                   beat_last;
 
   logic                   buf_we;
   logic [ BUF_ADDR_W-1:0] buf_waddr;
@@ -39,15 +46,29 @@ module mrs_ingest
   // The frame number is not needed here
   assign unused_inputs = ^acq.frame;
 
+  // Take beats into a two-beat slice, so that the port's ready is a register
+  mrs_ingest_skid #(
+    .WIDTH(BEAT_W)
+  ) u_skid (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (s_axis_tvalid),
+    .in_ready (s_axis_tready),
+    .in_data  ({s_axis_tdata, s_axis_tuser, s_axis_tlast}),
+    .out_valid(beat_valid),
+    .out_ready(beat_ready),
+    .out_data ({beat_data, beat_user, beat_last})
+  );
+
   // Stream checks and line capture
   mrs_ingest_rx u_rx (
     .clk                (clk),
     .rst_n              (rst_n),
-    .s_axis_tvalid      (s_axis_tvalid),
-    .s_axis_tready      (s_axis_tready),
-    .s_axis_tdata       (s_axis_tdata),
-    .s_axis_tuser       (s_axis_tuser),
-    .s_axis_tlast       (s_axis_tlast),
+    .beat_valid         (beat_valid),
+    .beat_ready         (beat_ready),
+    .beat_data          (beat_data),
+    .beat_user          (beat_user),
+    .beat_last          (beat_last),
     .cfg                (cfg),
     .acq                (acq),
     .buf_we             (buf_we),

@@ -3,7 +3,7 @@
 bind mrs_ingest_rx mrs_ingest_rx_chk u_rx_chk (
   .clk          (clk),
   .rst_n        (rst_n),
-  .s_axis_tready(s_axis_tready),
+  .beat_ready   (beat_ready),
   .req          (acq.req),
   .grant        (acq.grant),
   .job_push     (job_push),
@@ -27,4 +27,17 @@ bind mrs_ingest_cond mrs_ingest_cond_chk u_cond_chk (
   .out_count    (out_count),
   .issue_sample (issue_sample),
   .remaining    (remaining)
+);
+
+bind mrs_ingest_skid mrs_ingest_skid_chk #(
+  .WIDTH(WIDTH)
+) u_skid_chk (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .in_valid (in_valid),
+  .in_ready (in_ready),
+  .in_data  (in_data),
+  .out_valid(out_valid),
+  .out_ready(out_ready),
+  .out_data (out_data)
 );

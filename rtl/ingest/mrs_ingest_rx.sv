@@ -7,12 +7,12 @@ module mrs_ingest_rx
   input logic clk,
   input logic rst_n,
 
-  // Sample stream
-  input  logic                   s_axis_tvalid,
-  output logic                   s_axis_tready,
-  input  logic [AXIS_DATA_W-1:0] s_axis_tdata,
-  input  logic [AXIS_USER_W-1:0] s_axis_tuser,
-  input  logic                   s_axis_tlast,
+  // Beat at the head of the input slice
+  input  logic                   beat_valid,
+  output logic                   beat_ready,
+  input  logic [AXIS_DATA_W-1:0] beat_data,
+  input  logic [AXIS_USER_W-1:0] beat_user,
+  input  logic                   beat_last,
 
   mrs_cfg_if.unit   cfg,
   mrs_acq_if.ingest acq,
@@ -118,46 +118,46 @@ module mrs_ingest_rx
   logic                          unused_job_ready;
   logic                          unused_first_d;
 
-  assign user = mrs_tuser_t'(s_axis_tuser);
+  assign user = mrs_tuser_t'(beat_user);
 
   // Judge the beat against the expected line
-  assign waiting = cfg.configured && (state == ST_IDLE) && s_axis_tvalid && user.frame_start;
+  assign waiting = cfg.configured && (state == ST_IDLE) && beat_valid && user.frame_start;
   assign tags_match = (user.rx == exp_rx) && (user.tx == exp_tx) && (user.loop == exp_loop);
   assign at_last_beat = (beat_index == last_beat);
   assign job_room = (job_count + jobs_pending) < JOB_CNT_W'(JOB_DEPTH);
   assign line_room = (beat_index != '0) || !half_busy[write_half];
 
-  assign frame_start_abort = (state == ST_FRAME) && s_axis_tvalid && user.frame_start && !first_beat;
-  assign bad_beat          = (state == ST_FRAME) && s_axis_tvalid && !frame_start_abort
-                          && (!tags_match || (s_axis_tlast != at_last_beat));
-  assign keep_beat = (state == ST_FRAME) && s_axis_tvalid && !frame_start_abort && !bad_beat;
+  assign frame_start_abort = (state == ST_FRAME) && beat_valid && user.frame_start && !first_beat;
+  assign bad_beat          = (state == ST_FRAME) && beat_valid && !frame_start_abort
+                          && (!tags_match || (beat_last != at_last_beat));
+  assign keep_beat = (state == ST_FRAME) && beat_valid && !frame_start_abort && !bad_beat;
 
   // Ready: discard before the first commit and outside frames, hold a frame
   // start until admission, and wait for line buffer and job room in a frame
   always_comb begin
     if (!rst_n) begin
-      s_axis_tready = 1'b0;
+      beat_ready = 1'b0;
     end else if (!cfg.configured) begin
-      s_axis_tready = 1'b1;
+      beat_ready = 1'b1;
     end else begin
       unique case (state)
-        ST_IDLE: s_axis_tready = !(s_axis_tvalid && user.frame_start);
-        ST_LOAD: s_axis_tready = 1'b0;
+        ST_IDLE: beat_ready = !(beat_valid && user.frame_start);
+        ST_LOAD: beat_ready = 1'b0;
         ST_FRAME: begin
           if (frame_start_abort) begin
-            s_axis_tready = 1'b0;
+            beat_ready = 1'b0;
           end else if (bad_beat) begin
-            s_axis_tready = job_room;
+            beat_ready = job_room;
           end else begin
-            s_axis_tready = line_room && (!at_last_beat || job_room);
+            beat_ready = line_room && (!at_last_beat || job_room);
           end
         end
-        default: s_axis_tready = 1'b0;
+        default: beat_ready = 1'b0;
       endcase
     end
   end
 
-  assign accept = s_axis_tvalid && s_axis_tready;
+  assign accept = beat_valid && beat_ready;
   assign line_done = keep_beat && accept && at_last_beat;
   assign frame_done = line_done && (exp_rx == RX_W'(N_RX - 1)) && (exp_tx == last_tx)
                    && (exp_loop == last_loop);
@@ -267,7 +267,7 @@ module mrs_ingest_rx
 
   always_ff @(posedge clk) begin
     stage_a.is_beat    <= !abort;
-    data_a             <= s_axis_tdata;
+    data_a             <= beat_data;
     stage_a.half       <= write_half;
     stage_a.index      <= beat_index;
     stage_a.first      <= (beat_index == '0);

@@ -3,7 +3,7 @@
 module mrs_ingest_rx_chk (
   input logic       clk,
   input logic       rst_n,
-  input logic       s_axis_tready,
+  input logic       beat_ready,
   input logic       req,
   input logic       grant,
   input logic       job_push,
@@ -18,7 +18,7 @@ module mrs_ingest_rx_chk (
 
   // Nothing is taken while in reset
   a_no_ready_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) !rst_n |-> !beat_ready);
 
   // Admission answers a request
   a_grant_on_req :

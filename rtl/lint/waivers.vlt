@@ -8,3 +8,4 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/mrs_pkg.sv"
 // simulation build binds into it.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mrs_hs_if.sv" -match "*'clk'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/mrs_hs_if.sv" -match "*'rst_n'*"
+

@@ -60,10 +60,32 @@ module mrs_top
   output logic                   irq
 );
 
-  // Block reset: either reset input clears the processing logic
-  logic core_rst_n;
+  // Register the block reset once per unit. Either reset input clears the
+  // units from the next cycle on, and the AXI port guard also takes axi_rst_n
+  // directly.
+  localparam int unsigned UNITS = 11;
 
-  assign core_rst_n = rst_n & axi_rst_n;
+  logic ctrl_rst_n;
+  logic ingest_rst_n;
+  logic range_fft_rst_n;
+  logic mem_rst_n;
+  logic doppler_rst_n;
+  logic cfar_rst_n;
+  logic snap_rst_n;
+  logic bf_rst_n;
+  logic dml1_rst_n;
+  logic dml2_rst_n;
+  logic pcw_rst_n;
+
+  mrs_reset_reg #(
+    .COPIES(UNITS)
+  ) u_reset (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .axi_rst_n (axi_rst_n),
+    .unit_rst_n({ctrl_rst_n, ingest_rst_n, range_fft_rst_n, mem_rst_n, doppler_rst_n,
+                 cfar_rst_n, snap_rst_n, bf_rst_n, dml1_rst_n, dml2_rst_n, pcw_rst_n})
+  );
 
   // Links between units
   mrs_apb_if   apb ();
@@ -85,35 +107,35 @@ module mrs_top
 
   mrs_hs_if #(.W($bits(mrs_smp_t))) smp (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(ingest_rst_n)
   );
   mrs_hs_if #(.W($bits(mrs_det_msg_t))) det (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(cfar_rst_n)
   );
   mrs_hs_if #(.W($bits(mrs_elem_t))) bf_elem (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(snap_rst_n)
   );
   mrs_hs_if #(.W($bits(mrs_elem_t))) dml_elem (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(snap_rst_n)
   );
   mrs_hs_if #(.W($bits(mrs_meta_t))) meta (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(snap_rst_n)
   );
   mrs_hs_if #(.W($bits(mrs_bf_res_t))) bf_res (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(bf_rst_n)
   );
   mrs_hs_if #(.W($bits(mrs_dml1_res_t))) dml1_res (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(dml1_rst_n)
   );
   mrs_hs_if #(.W($bits(mrs_dml2_res_t))) dml2_res (
     .clk  (clk),
-    .rst_n(core_rst_n)
+    .rst_n(dml2_rst_n)
   );
 
   // Register port
@@ -162,7 +184,7 @@ module mrs_top
   // Sequencer and registers
   mrs_ctrl u_ctrl (
     .clk          (clk),
-    .rst_n        (core_rst_n),
+    .rst_n        (ctrl_rst_n),
     .apb          (apb),
     .cfg          (cfg),
     .tbl          (tbl),
@@ -177,7 +199,7 @@ module mrs_top
   // Acquisition
   mrs_ingest u_ingest (
     .clk          (clk),
-    .rst_n        (core_rst_n),
+    .rst_n        (ingest_rst_n),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tdata (s_axis_tdata),
@@ -191,7 +213,7 @@ module mrs_top
 
   mrs_range_fft u_range_fft (
     .clk  (clk),
-    .rst_n(core_rst_n),
+    .rst_n(range_fft_rst_n),
     .cfg  (cfg),
     .tbl  (tbl),
     .smp  (smp),
@@ -202,7 +224,7 @@ module mrs_top
 
   mrs_mem u_mem (
     .clk      (clk),
-    .rst_n    (core_rst_n),
+    .rst_n    (mem_rst_n),
     .axi_rst_n(axi_rst_n),
     .cfg      (cfg),
     .rc_wr    (rc_wr),
@@ -217,7 +239,7 @@ module mrs_top
   // Doppler and NCI
   mrs_doppler u_doppler (
     .clk    (clk),
-    .rst_n  (core_rst_n),
+    .rst_n  (doppler_rst_n),
     .cfg    (cfg),
     .tbl    (tbl),
     .stage  (doppler_stage),
@@ -230,7 +252,7 @@ module mrs_top
   // Detection
   mrs_cfar u_cfar (
     .clk        (clk),
-    .rst_n      (core_rst_n),
+    .rst_n      (cfar_rst_n),
     .cfg        (cfg),
     .stage      (detect_stage),
     .angle_stage(angle_stage),
@@ -242,7 +264,7 @@ module mrs_top
   // Angle stage
   mrs_snap u_snap (
     .clk        (clk),
-    .rst_n      (core_rst_n),
+    .rst_n      (snap_rst_n),
     .cfg        (cfg),
     .tbl        (tbl),
     .angle_stage(angle_stage),
@@ -256,7 +278,7 @@ module mrs_top
 
   mrs_bf u_bf (
     .clk        (clk),
-    .rst_n      (core_rst_n),
+    .rst_n      (bf_rst_n),
     .angle_stage(angle_stage),
     .elem       (bf_elem),
     .res        (bf_res)
@@ -264,7 +286,7 @@ module mrs_top
 
   mrs_dml1 u_dml1 (
     .clk        (clk),
-    .rst_n      (core_rst_n),
+    .rst_n      (dml1_rst_n),
     .cfg        (cfg),
     .tbl        (tbl),
     .angle_stage(angle_stage),
@@ -275,7 +297,7 @@ module mrs_top
 
   mrs_dml2 u_dml2 (
     .clk        (clk),
-    .rst_n      (core_rst_n),
+    .rst_n      (dml2_rst_n),
     .cfg        (cfg),
     .tbl        (tbl),
     .angle_stage(angle_stage),
@@ -286,7 +308,7 @@ module mrs_top
   // Output
   mrs_pcw u_pcw (
     .clk        (clk),
-    .rst_n      (core_rst_n),
+    .rst_n      (pcw_rst_n),
     .cfg        (cfg),
     .angle_stage(angle_stage),
     .meta       (meta),

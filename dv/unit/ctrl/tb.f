@@ -6,6 +6,7 @@ rtl/if/mrs_cfg_if.sv
 rtl/if/mrs_tbl_if.sv
 rtl/if/mrs_evt_if.sv
 rtl/if/mrs_apb_if.sv
+rtl/common/mrs_reset_reg.sv
 -f rtl/ctrl/ctrl.f
 -f rtl/ctrl/assert.f
 +incdir+dv/unit/ctrl

@@ -10,13 +10,31 @@ module tb_ctrl;
   localparam int DETECT = 1;
   localparam int ANGLE = 2;
 
-  // Clock, reset and cycle count
+  // Clock, reset inputs of the block and cycle count
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  logic axi_rst_n = 1'b1;
+  logic block_rst_n;
   longint cycle = 0;
   int errors = 0;
 
   always #5 clk = !clk;
+
+  // Block reset as the top level registers it
+  // Hold the checkers off until the reset register has been loaded, because
+  // it starts from a random value
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
+  mrs_reset_reg u_reset (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .axi_rst_n (axi_rst_n),
+    .unit_rst_n(block_rst_n)
+  );
 
   mrs_apb_if apb ();
   mrs_cfg_if cfg ();
@@ -30,7 +48,7 @@ module tb_ctrl;
 
   mrs_ctrl u_dut (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (block_rst_n),
     .apb          (apb),
     .cfg          (cfg),
     .tbl          (tbl),
@@ -69,7 +87,8 @@ module tb_ctrl;
   endtask
 
   // ---------------------------------------------------------------------------
-  // Stand-ins for ingest, the range FFT and the stage units
+  // Stand-ins for ingest, the range FFT and the stage units, which share the
+  // block reset
   // ---------------------------------------------------------------------------
 
   bit ingest_auto = 0;
@@ -95,16 +114,16 @@ module tb_ctrl;
     acq.req = 1'b0;
     forever begin
       @(negedge clk);
-      if (!rst_n) begin
+      if (!block_rst_n) begin
         acq.req = manual_req;
       end else if (manual_req) begin
         acq.req = 1'b1;
       end else if (ingest_auto && frames_to_send > 0) begin
         repeat ($urandom_range(ingest_gap_max, 0)) @(negedge clk);
-        if (rst_n && ingest_auto) begin
+        if (block_rst_n && ingest_auto) begin
           acq.req = 1'b1;
           #2;
-          while (!acq.grant && rst_n) begin
+          while (!acq.grant && block_rst_n) begin
             @(negedge clk);
             #2;
           end
@@ -120,7 +139,7 @@ module tb_ctrl;
   // End of acquisition, in admission order
   always @(negedge clk) begin
     #2;
-    if (!rst_n) begin
+    if (!block_rst_n) begin
       acq_queue.delete();
     end else if (acq.grant) begin
       acq_end_t e;
@@ -138,7 +157,7 @@ module tb_ctrl;
     forever begin
       @(negedge clk);
       acq.done = 1'b0;
-      if (rst_n && acq_queue.size() > 0 && acq_queue[0].due <= cycle) begin
+      if (block_rst_n && acq_queue.size() > 0 && acq_queue[0].due <= cycle) begin
         acq.done         = 1'b1;
         acq.done_slot    = acq_queue[0].slot;
         acq.done_aborted = acq_queue[0].aborted;
@@ -154,14 +173,14 @@ module tb_ctrl;
       forever begin
         @(negedge clk);
         st_done[x] = 1'b0;
-        if (rst_n && stage_countdown[x] == 0) begin
+        if (block_rst_n && stage_countdown[x] == 0) begin
           st_done[x] = 1'b1;
           stage_countdown[x] = -1;
         end else if (stage_countdown[x] > 0) begin
           stage_countdown[x]--;
         end
         #2;
-        if (!rst_n) begin
+        if (!block_rst_n) begin
           stage_countdown[x] = -1;
         end else if (st_start[x]) begin
           stage_countdown[x] = $urandom_range(stage_delay_max[x], stage_delay_min[x]);

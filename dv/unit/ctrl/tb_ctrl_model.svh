@@ -22,12 +22,23 @@
   bit                f_abort                   [      MAXF];
   mrs_cfg_t          f_ctx                     [      MAXF];
 
+  // Block reset as the specification gives it: from the cycle after either
+  // reset input is sampled low to the cycle in which both are sampled high
+  bit                m_in_reset = 1'b1;
+  bit                m_known = 1'b0;
+
+  // Registered APB response due in this cycle
+  bit                m_pready;
+  bit                m_pslverr;
+  bit                m_rdata_valid;
+  logic       [31:0] m_prdata;
+
   int                st_next                   [         3];
   bit                st_busy                   [         3];
   int                slot_frame                [         2];
   bit                ctx_valid                 [         2];
 
-  // Expected table write one cycle after the access
+  // Expected table write one cycle after the decision
   bit                exp_tbl;
   logic       [ 2:0] exp_tbl_id;
   logic              exp_tbl_set;
@@ -77,6 +88,10 @@
     slot_frame = '{-1, -1};
     ctx_valid = '{0, 0};
     exp_tbl = 0;
+    m_pready = 0;
+    m_pslverr = 0;
+    m_rdata_valid = 0;
+    m_prdata = '0;
   endfunction
 
   function automatic logic [31:0] reg_value(input logic [15:0] a);
@@ -276,14 +291,62 @@
     return known ? at : -1;
   endfunction
 
+  always @(posedge clk) begin
+    m_in_reset <= !(rst_n && axi_rst_n);
+  end
+
+  // Outputs that are registers, checked in every cycle, in reset too
+  task automatic check_outputs();
+    if (apb.pready !== m_pready) begin
+      fail($sformatf("PREADY %0b, expected %0b", apb.pready, m_pready));
+    end
+    if (m_pready) begin
+      if (apb.pslverr !== m_pslverr) begin
+        fail($sformatf("PSLVERR %0b, expected %0b", apb.pslverr, m_pslverr));
+      end
+      if (m_rdata_valid && apb.prdata !== m_prdata) begin
+        fail($sformatf("PRDATA 0x%08h, expected 0x%08h", apb.prdata, m_prdata));
+      end
+    end else if (apb.pslverr !== 1'b0) begin
+      fail("PSLVERR without PREADY");
+    end
+    if (irq !== |(m_irq & reg_value(A_IRQ_ENABLE) [4:0])) begin
+      fail($sformatf(
+           "irq %0b, status 0x%02h enable 0x%02h", irq, m_irq, reg_value(A_IRQ_ENABLE) [4:0]));
+    end
+
+    // Table port
+    if (exp_tbl) begin
+      if (tbl.wr !== 1'b1 || tbl.id !== exp_tbl_id || tbl.index !== exp_tbl_index ||
+          tbl.data !== exp_tbl_data || (exp_tbl_id <= 4 && tbl.set !== exp_tbl_set)) begin
+        fail($sformatf(
+             "table write %0b id %0d set %0b index %0d data 0x%08h, expected id %0d set %0b index %0d data 0x%08h",
+             tbl.wr,
+             tbl.id,
+             tbl.set,
+             tbl.index,
+             tbl.data,
+             exp_tbl_id,
+             exp_tbl_set,
+             exp_tbl_index,
+             exp_tbl_data
+             ));
+      end
+    end else if (tbl.wr !== 1'b0) begin
+      fail("unexpected table write");
+    end
+    exp_tbl = 0;
+  endtask
+
   // Every signal is sampled in the middle of its cycle, after the drivers at the
-  // falling edge, and the state is advanced as the rising edge that follows will
+  // falling edge, and the state is advanced as the rising edge that follows will.
+  // The first reset cycle still shows the outputs decided before the reset.
   always @(negedge clk) begin
     #2;
-    if (!rst_n) begin
+    if (m_in_reset) begin
+      if (m_known) check_outputs();
       model_reset();
-      if (apb.pready !== 1'b0) fail("PREADY high in reset");
-      if (irq !== 1'b0) fail("irq high in reset");
+      m_known = 1'b1;
     end else begin
       logic      [15:0] a;
       reg_info_t        info;
@@ -295,6 +358,10 @@
       longint           ready;
       bit               wr_ok;
       bit               admit;
+      bit               decide;
+      bit               next_pslverr;
+      bit               next_rdata_valid;
+      logic      [31:0] next_prdata;
       int               n;
       logic      [ 4:0] irq_set;
       logic      [ 8:0] err_set;
@@ -304,11 +371,7 @@
       armed_now = m_armed;
 
       // Port checks on the state before the edge
-      if (apb.pready !== 1'b1) fail("PREADY low outside reset");
-      if (irq !== |(m_irq & reg_value(A_IRQ_ENABLE) [4:0])) begin
-        fail($sformatf(
-             "irq %0b, status 0x%02h enable 0x%02h", irq, m_irq, reg_value(A_IRQ_ENABLE) [4:0]));
-      end
+      check_outputs();
       if (cfg.configured !== m_configured) fail("cfg.configured");
       if (cfg.ring_base !== {reg_value(A_RING_BASE_HI) [7:0], reg_value(A_RING_BASE_LO) [31:5]})
         fail("cfg.ring_base");
@@ -331,60 +394,30 @@
                ));
       end
 
-      // Table port
-      if (exp_tbl) begin
-        if (tbl.wr !== 1'b1 || tbl.id !== exp_tbl_id || tbl.index !== exp_tbl_index ||
-            tbl.data !== exp_tbl_data || (exp_tbl_id <= 4 && tbl.set !== exp_tbl_set)) begin
-          fail($sformatf(
-               "table write %0b id %0d set %0b index %0d data 0x%08h, expected id %0d set %0b index %0d data 0x%08h",
-               tbl.wr,
-               tbl.id,
-               tbl.set,
-               tbl.index,
-               tbl.data,
-               exp_tbl_id,
-               exp_tbl_set,
-               exp_tbl_index,
-               exp_tbl_data
-               ));
-        end
-      end else if (tbl.wr !== 1'b0) begin
-        fail("unexpected table write");
-      end
-      exp_tbl = 0;
-
-      // APB access completing at this edge
+      // APB transfer decided in this cycle, its first access cycle, and
+      // answered in the next
       wr_now = 0;
       wr_ok = 0;
       a = {apb.paddr[15:2], 2'b00};
       info = reg_info(a);
       bm = strobe_mask(apb.pstrb);
       merged = '0;
-      if (apb.psel && apb.penable) begin
-        bit exp_err;
+      decide = apb.psel && apb.penable && !m_pready;
+      next_pslverr = 0;
+      next_rdata_valid = 0;
+      next_prdata = '0;
+      if (decide) begin
         merged = (read_view(a) & ~bm) | (apb.pwdata & bm);
         if (apb.pwrite) begin
-          exp_err = write_refused(a, merged);
-          wr_now  = 1;
-          wr_ok   = !exp_err;
+          next_pslverr     = write_refused(a, merged);
+          next_rdata_valid = 1;
+          wr_now           = 1;
+          wr_ok            = !next_pslverr;
         end else begin
-          exp_err = !info.mapped;
-          if (!exp_err && apb.prdata !== read_view(a)) begin
-            fail($sformatf(
-                 "read 0x%03h returned 0x%08h, expected 0x%08h", a, apb.prdata, read_view(a)));
-          end
+          next_pslverr     = !info.mapped;
+          next_rdata_valid = info.mapped;
+          next_prdata      = read_view(a);
         end
-        if (apb.pslverr !== exp_err) begin
-          fail($sformatf(
-               "%s 0x%03h PSLVERR %0b, expected %0b",
-               apb.pwrite ? "write" : "read",
-               a,
-               apb.pslverr,
-               exp_err
-               ));
-        end
-      end else if (apb.pslverr !== 1'b0) begin
-        fail("PSLVERR outside an access");
       end
 
       // Admission, judged on the state before the edge
@@ -560,5 +593,11 @@
         m_hold_zero_since = cycle + 1;
       end
       m_hold_prev = hold_now;
+
+      // Response registers for the next cycle
+      m_pready      = decide;
+      m_pslverr     = next_pslverr;
+      m_rdata_valid = next_rdata_valid;
+      m_prdata      = next_prdata;
     end
   end

@@ -1,10 +1,45 @@
 // Test steps of the control unit
 
+  // Pull rst_n, axi_rst_n or both low, chosen at random
+  task automatic hold_reset();
+    int kind = $urandom_range(2, 0);
+    rst_n     = (kind == 1);
+    axi_rst_n = (kind == 0);
+  endtask
+
+  task automatic release_reset();
+    rst_n     = 1'b1;
+    axi_rst_n = 1'b1;
+  endtask
+
+  // Read ID with its setup phase in the last cycle of the block reset, the
+  // cycle in which the reset inputs are released, so that its first access
+  // cycle is the first cycle after the reset
+  task automatic read_after_reset();
+    apb.psel    = 1'b1;
+    apb.penable = 1'b0;
+    apb.pwrite  = 1'b0;
+    apb.paddr   = A_ID;
+    apb.pstrb   = 4'h0;
+    @(negedge clk);
+    apb.penable = 1'b1;
+    #1;
+    if (apb.pready !== 1'b0) fail("PREADY high in the first access cycle after reset");
+    @(negedge clk);
+    #1;
+    if (apb.pready !== 1'b1 || apb.prdata !== 32'h4D52_0100 || apb.pslverr !== 1'b0)
+      fail("ID read in the first cycle after reset");
+    @(negedge clk);
+    apb.psel    = 1'b0;
+    apb.penable = 1'b0;
+  endtask
+
   task automatic reset_block(input int cycles);
     @(negedge clk);
-    rst_n = 1'b0;
+    hold_reset();
     repeat (cycles) @(negedge clk);
-    rst_n = 1'b1;
+    release_reset();
+    read_after_reset();
   endtask
 
   task automatic wait_cycles(input int cycles);
@@ -40,37 +75,88 @@
   endtask
 
   task automatic step_first_cycle_access();
+    logic [31:0] rdata;
     $display("-- access in the first cycle after reset");
 
-    // Setup in the last reset cycle, access phase in the first cycle after it
+    // rst_n alone, axi_rst_n alone and both
+    for (int kind = 0; kind < 3; kind++) begin
+      @(negedge clk);
+      rst_n     = (kind == 1);
+      axi_rst_n = (kind == 0);
+      wait_cycles(2);
+      release_reset();
+      read_after_reset();
+    end
+
+    // Setup phase as the reset inputs fall, access phase in the one cycle of
+    // block reset: the access waits and is decided in the first cycle after it
     @(negedge clk);
-    rst_n = 1'b0;
-    apb.psel = 1'b1;
+    hold_reset();
+    apb.psel    = 1'b1;
     apb.penable = 1'b0;
-    apb.pwrite = 1'b0;
-    apb.paddr = A_ID;
+    apb.pwrite  = 1'b0;
+    apb.paddr   = A_ID;
     @(negedge clk);
-    rst_n = 1'b1;
+    release_reset();
     apb.penable = 1'b1;
     #1;
-    if (apb.pready !== 1'b1) fail("PREADY low in the first cycle after reset");
-    if (apb.prdata !== 32'h4D52_0100 || apb.pslverr !== 1'b0)
-      fail("ID read in the first cycle after reset");
+    if (apb.pready !== 1'b0) fail("PREADY high in reset");
     @(negedge clk);
-    apb.psel = 1'b0;
+    #1;
+    if (apb.pready !== 1'b0) fail("PREADY high in the first access cycle after reset");
+    @(negedge clk);
+    #1;
+    if (apb.pready !== 1'b1 || apb.prdata !== 32'h4D52_0100 || apb.pslverr !== 1'b0)
+      fail("ID read held through reset");
+    @(negedge clk);
+    apb.psel    = 1'b0;
     apb.penable = 1'b0;
 
     // A write held through reset lands after it on the reset state
     @(negedge clk);
-    rst_n = 1'b0;
+    hold_reset();
     fork
       apb_write(A_IRQ_ENABLE, 32'h15, 4'hF, 0);
       begin
         wait_cycles(4);
-        rst_n = 1'b1;
+        release_reset();
       end
     join
     apb_expect(A_IRQ_ENABLE, 32'h15);
+    apb_write(A_IRQ_ENABLE, 32'h0, 4'hF, 0);
+
+    // Reset inputs falling in the setup, first access or second access cycle:
+    // only a write not yet decided when the block enters reset lands
+    $display("-- reset entered with an access in progress");
+    for (int offset = 0; offset < 3; offset++) begin
+      apb_write(A_IRQ_ENABLE, 32'h0A, 4'hF, 0);
+      fork
+        apb_write(A_IRQ_ENABLE, 32'h15, 4'hF, 0);
+        begin
+          wait_cycles(offset + 1);
+          hold_reset();
+          wait_cycles(3);
+          release_reset();
+        end
+      join
+      apb_expect(A_IRQ_ENABLE, (offset == 0) ? 32'h15 : 32'h0);
+    end
+
+    // A read decided as the reset inputs fall returns the value before reset
+    apb_write(A_COAL_COUNT, 32'h1234, 4'hF, 0);
+    fork
+      begin
+        apb_read(A_COAL_COUNT, rdata, 0);
+        if (rdata !== 32'h1234) fail($sformatf("read decided before reset 0x%08h", rdata));
+      end
+      begin
+        wait_cycles(2);
+        hold_reset();
+        wait_cycles(2);
+        release_reset();
+      end
+    join
+    apb_expect(A_COAL_COUNT, 32'h0);
     apb_write(A_IRQ_ENABLE, 32'h0, 4'hF, 0);
   endtask
 
@@ -339,12 +425,15 @@
     manual_req  = 1'b1;
     acq.req     = 1'b1;
     #1;
-    if (acq.grant !== 1'b1) fail("admission did not fall in the access phase");
+    if (acq.grant !== 1'b1) fail("admission did not fall in the first access cycle");
+    @(negedge clk);
+    manual_req = 1'b0;
+    acq.req    = 1'b0;
+    #1;
+    if (apb.pready !== 1'b1) fail("no PREADY in the second access cycle");
     if (apb.pslverr !== expect_err[0])
       fail($sformatf("write 0x%03h in the admission cycle: PSLVERR %0b", addr, apb.pslverr));
     @(negedge clk);
-    manual_req  = 1'b0;
-    acq.req     = 1'b0;
     apb.psel    = 1'b0;
     apb.penable = 1'b0;
     rdata       = '0;
@@ -576,14 +665,14 @@
       apb_write(A_IRQ_ENABLE, 32'h1F, 4'hF, 0);
       begin
         wait_cycles(1);
-        rst_n = 1'b0;
+        hold_reset();
         events_random = 0;
         ev_drive = '0;
         ring_head_drive = '0;
         ingest_auto = 0;
         frames_to_send = 0;
         wait_cycles(3);
-        rst_n = 1'b1;
+        release_reset();
       end
     join
     abort_percent = 0;

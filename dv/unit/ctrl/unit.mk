@@ -16,7 +16,8 @@ lint-ctrl:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(CTRL_LINT_F) --top-module mrs_ctrl_lint_top
 	$(SLANG) -q $(CTRL_LINT_F) --top mrs_ctrl_lint_top
 
-$(CTRL_BUILD)/Vtb_ctrl: rtl/ctrl/*.sv rtl/ctrl/*.f rtl/pkg/mrs_pkg.sv rtl/if/*.sv dv/unit/ctrl/*
+$(CTRL_BUILD)/Vtb_ctrl: rtl/ctrl/*.sv rtl/ctrl/*.f rtl/pkg/mrs_pkg.sv rtl/if/*.sv \
+                         rtl/common/mrs_reset_reg.sv dv/unit/ctrl/*
 	@mkdir -p $(CTRL_BUILD)
 	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps -f dv/unit/ctrl/tb.f --top-module tb_ctrl \
 	  --Mdir $(CTRL_BUILD) -o Vtb_ctrl >$(CTRL_BUILD)/build.log 2>&1 || \

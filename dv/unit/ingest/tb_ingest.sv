@@ -17,6 +17,7 @@ module tb_ingest;
 
   logic                   clk;
   logic                   rst_n;
+  logic                   block_rst_n;
   logic                   s_axis_tvalid;
   logic                   s_axis_tready;
   logic [AXIS_DATA_W-1:0] s_axis_tdata;
@@ -30,12 +31,28 @@ module tb_ingest;
     .W($bits(mrs_smp_t))
   ) smp (
     .clk  (clk),
-    .rst_n(rst_n)
+    .rst_n(block_rst_n)
+  );
+
+  // Block reset as the top level registers it
+  // Hold the checkers off until the reset register has been loaded, because
+  // it starts from a random value
+  initial begin
+    $assertoff;
+    repeat (2) @(posedge clk);
+    $asserton;
+  end
+
+  mrs_reset_reg u_reset (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .axi_rst_n (1'b1),
+    .unit_rst_n(block_rst_n)
   );
 
   mrs_ingest u_dut (
     .clk          (clk),
-    .rst_n        (rst_n),
+    .rst_n        (block_rst_n),
     .s_axis_tvalid(s_axis_tvalid),
     .s_axis_tready(s_axis_tready),
     .s_axis_tdata (s_axis_tdata),
@@ -60,7 +77,6 @@ module tb_ingest;
   frame_cfg_t      configs           [$];
   int unsigned     frame_count = 0;
   int unsigned     wait_count = 0;
-  bit              just_reset = 1'b0;
 
   // Event counts of the current segment
   int unsigned     discards = 0;
@@ -129,7 +145,7 @@ module tb_ingest;
 
   // Sequencer model: admit after a programmed delay, slots alternate
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!block_rst_n) begin
       acq.grant <= 1'b0;
       acq.slot  <= 1'b0;
       wait_count = 0;
@@ -175,7 +191,7 @@ module tb_ingest;
   assign rate_item = mrs_smp_t'(smp.data);
 
   always @(posedge clk) begin
-    if (rst_n && smp.valid && smp.ready && !rate_done) begin
+    if (block_rst_n && smp.valid && smp.ready && !rate_done) begin
       if (rate_item.frame_end) begin
         rate_done <= 1'b1;
         $display("output rate: %0d samples of the first frame sent in %0d cycles", rate_samples,
@@ -190,7 +206,7 @@ module tb_ingest;
 
   // Output sink with random backpressure
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!block_rst_n) begin
       smp.ready <= 1'b0;
     end else begin
       mrs_smp_t item;
@@ -214,7 +230,7 @@ module tb_ingest;
 
   // Events
   always @(posedge clk) begin
-    if (rst_n) begin
+    if (block_rst_n) begin
       if (evt.discard) discards++;
       if (evt.line_done) lines++;
       if (evt.interference) zeroed++;
@@ -226,11 +242,18 @@ module tb_ingest;
     end
   end
 
-  // Reset behaviour at the stream port
+  // Reset behaviour at the stream port. The block is in reset in the cycles
+  // after rst_n is sampled low. From the second of them to the first cycle
+  // after the reset, ready is low, and in the second cycle after it, with the
+  // input buffer empty, ready is high. reset_seen[k] is set when the block was
+  // in reset k cycles before the cycle that ends at this edge.
+  logic [2:0] reset_seen = '0;
+
   always @(posedge clk) begin
-    if (!rst_n && s_axis_tready) fail("stream ready during reset");
-    if (just_reset && rst_n && !s_axis_tready)
-      fail("stream not ready in the first cycle after reset");
+    if (reset_seen[1] && s_axis_tready) fail("stream ready in reset or in the cycle after it");
+    if (reset_seen[2] && !reset_seen[1] && !reset_seen[0] && !s_axis_tready)
+      fail("stream not ready in the second cycle after reset");
+    reset_seen <= {reset_seen[1:0], !rst_n};
   end
 
   // Read the stimulus and drive it
@@ -289,11 +312,10 @@ module tb_ingest;
     out_fd = $fopen(out_path, "w");
     if (out_fd == 0) $fatal(1, "cannot open %s", out_path);
 
+    // The first beat is offered in the first cycle after reset
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
-    just_reset = 1'b1;
     @(negedge clk);
-    just_reset = 1'b0;
 
     while (!$feof(
       fd
@@ -314,7 +336,13 @@ module tb_ingest;
         send_beat(user, a[0], w0, w1);
       end else if (kind == "R") begin
         code = $fscanf(fd, "%d", a);
-        // Reset in mid traffic, then check the port in the first cycle after
+        // Reset in mid traffic with a beat offered from the cycle in which
+        // rst_n falls to the one in which it rises. The reset clears the beat
+        // wherever the block has taken it, so that it is never judged.
+        s_axis_tvalid = 1'b1;
+        s_axis_tuser = 16'h0005;
+        s_axis_tlast = 1'b0;
+        s_axis_tdata = '1;
         rst_n = 1'b0;
         cfg.configured = 1'b0;
         repeat (a) @(negedge clk);
@@ -322,9 +350,10 @@ module tb_ingest;
         $fdisplay(out_fd, "X");
         frame_count = 0;
         rst_n = 1'b1;
-        just_reset = 1'b1;
+        s_axis_tvalid = 1'b0;
+
+        // The next beat is offered in the first cycle after reset
         @(negedge clk);
-        just_reset = 1'b0;
       end else begin
         $fatal(1, "bad stimulus record %s", kind);
       end
