@@ -76,9 +76,10 @@ def main():
     args = parser.parse_args()
 
     table = Path(args.table)
-    rows = table.read_text().splitlines() if table.exists() else []
+    notice = "# Deliberate test bugs: one-line RTL faults that run.py applies to a copy of the project, never to the product"
+    rows = [row for row in table.read_text().splitlines() if not row.startswith("#")] if table.exists() else []
     taken = {tuple(row.split("\t")[2:4]) for row in rows[1:]}
-    next_id = len(rows)
+    next_id = max(len(rows) - 1, 0)
 
     pools = {"control": [], "datapath": []}
     for unit, path, number, text in candidates(args.units):
@@ -103,7 +104,7 @@ def main():
         rows.append("\t".join([f"m{next_id:02d}", unit, path, number, kind, operator,
                                text.strip(), new.strip(), f"test-{unit}"]))
         next_id += 1
-    table.write_text("\n".join(rows) + "\n")
+    table.write_text("\n".join([notice] + rows) + "\n")
     print(f"table {table} has {len(rows) - 1} rows")
 
 
