@@ -73,13 +73,14 @@ def main():
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", default="motueka")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
+    parser.add_argument("--kind", choices=["control", "datapath"])
     args = parser.parse_args()
 
     table = Path(args.table)
     notice = "# Deliberate test bugs: one-line RTL faults that run.py applies to a copy of the project, never to the product"
     rows = [row for row in table.read_text().splitlines() if not row.startswith("#")] if table.exists() else []
     taken = {tuple(row.split("\t")[2:4]) for row in rows[1:]}
-    next_id = max(len(rows) - 1, 0)
+    next_id = max([int(row.split("\t")[0][1:]) + 1 for row in rows[1:]], default=0)
 
     pools = {"control": [], "datapath": []}
     for unit, path, number, text in candidates(args.units):
@@ -91,6 +92,8 @@ def main():
     drawn = []
     for kind in ("control", "datapath"):
         share = args.count // 2 if kind == "control" else args.count - args.count // 2
+        if args.kind:
+            share = args.count if kind == args.kind else 0
         for entry in shuffled(pools[kind], args.seed + kind)[:share]:
             drawn.append((kind, entry))
     print(f"drew {len(drawn)} lines from {sum(len(p) for p in pools.values())} candidates")

@@ -33,14 +33,11 @@ def run_one(row, work, timeout):
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
-    # Check that the mutant builds
+    # Check that the mutant builds: it must pass the project's lint, as a change must to land
     unit = row["unit"]
-    lint = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-         "-f", "rtl/mrs.f", "--top-module", "mrs_top"],
-        cwd=copy, capture_output=True, text=True)
+    lint = subprocess.run(["make", "lint"], cwd=copy, capture_output=True, text=True)
     if lint.returncode != 0:
-        return row, "no-build", lint.stderr[-400:]
+        return row, "no-build", (lint.stdout + lint.stderr)[-400:]
 
     # Run the named test; a failure kills the mutant
     try:
@@ -57,12 +54,14 @@ def main():
     parser.add_argument("--table", default=str(ROOT / "dv/mutants/mutants.tsv"))
     parser.add_argument("--waivers", default=str(ROOT / "dv/mutants/waivers.tsv"))
     parser.add_argument("--units", nargs="*")
+    parser.add_argument("--ids", nargs="*")
     parser.add_argument("--work", default=str(ROOT / "build/mutants"))
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=900)
     args = parser.parse_args()
 
-    rows = [row for row in load(args.table) if not args.units or row["unit"] in args.units]
+    rows = [row for row in load(args.table)
+            if (not args.units or row["unit"] in args.units) and (not args.ids or row["id"] in args.ids)]
     waived = {}
     if Path(args.waivers).exists():
         for line in Path(args.waivers).read_text().splitlines()[1:]:
