@@ -298,6 +298,10 @@ enabled, zeroes interference. A sample clips when its I or Q is -32768 or 32767.
 Clipping sets the receiver's bit in ``CLIP_FLAGS``. The exact arithmetic is in
 :doc:`datapath`.
 
+A line leaves ingest at one sample per cycle, and the range FFT takes one
+sample every cycle, so a held line never waits on the FFT while its output side
+is free.
+
 Configuration
 -------------
 

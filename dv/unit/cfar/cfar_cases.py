@@ -173,11 +173,15 @@ def overflow(rng, spec):
         row = 2 * rng.randrange(n_range // 2)
         col = 2 * rng.randrange(N_DOPPLER // 2)
         put(grid, row, col, 1 << rng.randint(17, 20))
+    if spec.get("last_cell"):
+        put(grid, n_range - 1, N_DOPPLER - 1, 1 << 18)
     ctrl = ctrl_word(guard_range=0, guard_doppler=0, train_range=1,
                      train_doppler=1)
     frame = dict(n_range=n_range, ctrl=ctrl, scale=0x0100, grid=grid)
     found = model.detect(grid, n_range, ctrl, 0x0100)
     require(len(found) > model.LIST_MAX, "no overflow (%d)" % len(found))
+    if spec.get("last_cell"):
+        require(contains(found, n_range - 1, N_DOPPLER - 1), "no detection in the last cell")
     return [frame]
 
 

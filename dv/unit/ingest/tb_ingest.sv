@@ -181,7 +181,9 @@ module tb_ingest;
     end
   end
 
-  // Output rate over the first frame that completes
+  // Output rate over the first frame that completes. A source that is not held
+  // back sends two samples per cycle and the range FFT takes one, so with the
+  // sink always ready every line after the first must find its half free.
   longint unsigned rate_first = 0;
   longint unsigned rate_last = 0;
   longint unsigned rate_samples = 0;
@@ -196,6 +198,9 @@ module tb_ingest;
         rate_done <= 1'b1;
         $display("output rate: %0d samples of the first frame sent in %0d cycles", rate_samples,
                  rate_last - rate_first + 1);
+        if ((gap_pct == 0) && (ready_pct == 100) && ((rate_last - rate_first + 1) != rate_samples)) begin
+          fail("first frame not sent at one sample per cycle");
+        end
       end else begin
         if (rate_samples == 0) rate_first <= cycle;
         rate_last <= cycle;

@@ -75,7 +75,9 @@ module tb_range_fft;
     if (smp.valid && smp.ready) accepted <= accepted + 1;
   end
 
-  // Input rate over the first frame
+  // Input rate over the first frame. The pipeline takes one sample per cycle,
+  // so with a source that never pauses and an engine that is always ready no
+  // sample of the frame may wait, also across the chirp boundaries.
   longint unsigned rate_first = 0;
   longint unsigned rate_last = 0;
   longint unsigned rate_samples = 0;
@@ -90,6 +92,10 @@ module tb_range_fft;
         rate_done <= 1'b1;
         $display("input rate: %0d samples of the first frame taken in %0d cycles", rate_samples,
                  rate_last - rate_first + 1);
+        if ((gap_pct == 0) && (req_pct == 100) && (data_pct == 100)
+            && ((rate_last - rate_first + 1) != rate_samples)) begin
+          fail("first frame not taken at one sample per cycle");
+        end
       end else begin
         if (rate_samples == 0) rate_first <= cycle;
         rate_last <= cycle;
