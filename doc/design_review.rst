@@ -3,8 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had no part in it and
 worked concrete cases through it. A second review of the plan added cases R13 to
-R18. Every row below failed on the plan as first written. The last column names
-the test or run that covers the row, and says so where none exists yet.
+R18. Every row below is a fault of the plan as first written, shown by a worked
+case. The last column names
+the test or run that covers the row. Each name is a make target.
 
 .. list-table::
    :header-rows: 1
@@ -19,89 +20,89 @@ the test or run that covers the row, and says so where none exists yet.
      - The two-target cost was copied from a paper that defines the scalar product as x^H a, the conjugate of r = a^H x used here. For a 64-element array and pairs 0.7 beamwidths apart at 20 dB it found the true pair in none of 2,000 trials.
      - high
      - The cost is (abs(r_a)^2 + abs(r_b)^2 - 2 Re[beta_ab conj(r_a) r_b]) x g_ab, stated in the datapath specification.
-     - not yet run
+     - ``dml-pair`` (1,992 of 2,000 match), ``dml-sweep`` (24 of 24 noiseless off-grid pairs match NumPy), ``top-model``
    * - R2
      - One commit loaded only the next frame's slot context, so every second frame ran on reset values.
      - high
      - An armed commit becomes the active set at the next admission, and the active set is copied into the slot context at every admission.
-     - not yet run
+     - ``test-ctrl`` (four frames on one commit), ``top-frames``, ``top-geometry`` (geometry change at frame 3)
    * - R3
      - With short frames, frame n+2 overwrote context s while frame n's angle stage still read it.
      - high
      - Frame n+2 is admitted only when every stage has released slot s. Ingest holds TREADY low and counts the stall.
-     - not yet run
+     - ``top-stall`` (back-to-back short frames, stall counter moves), ``test-ctrl``
    * - R4
      - Small tables changed under a running frame gave TDM phase errors up to 52 degrees, and large tables could be half reloaded at an angle-stage start.
      - high
      - Two table sets chosen per frame, writes to a set in use refused, large tables written only under ANGLE_HOLD with the angle stage idle.
-     - not yet run
+     - ``top-geometry`` (set in use, large table without the hold, set switch), ``test-ctrl``
    * - R5
      - A block reset in the middle of a Doppler write burst left the interconnect owed W beats, and a late B response advanced the ring head early.
      - high
      - The AXI port guard on its own reset finishes owed bursts with zero strobes, absorbs stale responses and holds new requests until drained.
-     - not yet run
+     - ``test-mem`` reset cases, ``top-resets``
    * - R6
      - A failed ring write on the ring's second lap let software read the previous lap's entry as a new record.
      - medium
      - Every entry carries its frame number, and the summary counts failed writes (see also R17).
-     - not yet run
+     - ``top-errors`` (failed ring entries rejected by their numbers), ``test-pcw``
    * - R7
      - An aborted frame could leave later stages waiting for it.
      - low
      - An aborted frame keeps its number and slot, passes through every stage without work and gets an aborted summary.
-     - not yet run
+     - ``top-aborts`` (four kinds of abort between good frames), ``test-ctrl``
    * - R8
      - CA-CFAR averaged log2 values, a geometric mean, so a weak cell beside a strong target in the training window was detected.
      - medium
      - The map holds a 16-bit floating format that orders as an integer, and CA sums linear power against a scaled mean.
-     - not yet run
+     - ``test-cfar`` (strong target beside a weak cell), ``top-model``
    * - R9
      - A 3 x 3 local-maximum rule cannot give exactly one detection per plateau (an L-shaped plateau gives two).
      - low
      - The exact rule is specified and no single-detection claim is made.
-     - not yet run
+     - ``test-cfar`` (square, L-shaped and wrapping plateaus)
    * - R10
      - A residual test against the row energy alone let single targets at 10 dB request DML2, so the frame took 5.95 M cycles.
      - high
      - The request needs the residual above an energy term and a noise term, and a per-frame cap (default 2,048) bounds the angle stage.
-     - not yet run
+     - ``latency`` (1,024 requests, 3,195,344 cycles); a full-size run at the request cap was not run
    * - R11
      - DML1 truncated in absolute LSBs, so the argmax matched a bit-true model in only 74.5% of cases at 10 dB for rows of 3 LSB.
      - medium
      - The row is normalized by a power-of-two block exponent before the CORDIC array.
-     - not yet run
+     - ``dml-single`` (levels from 3 LSB up), ``test-dml`` (rows of 1 to 4 LSB)
    * - R12
      - SQNR as peak bin over mean error per bin proved nothing, and the stated target needed guard bits and a 21-bit phase step.
      - medium
      - SQNR is total energy over a channel's whole map, the FFTs carry four guard bits and the phase steps 24 fraction bits.
-     - not yet run
+     - ``sqnr`` (74.46 dB on slot 11 near Doppler 63)
    * - R13
      - A strong single target midway between two steering vectors leaves a 5% residual on the grid, more than an in-phase pair, so it was reported as two targets.
      - high
      - P1 is the interpolated peak power in both the residual test and the decision.
-     - not yet run
+     - ``dml-sweep`` (99 of 99 strong single targets between grid points decide one target)
    * - R14
      - After a reset with the stream running, the next frame start began a frame on reset bases and wrote from address 0 before software had configured the block.
      - high
      - After reset all input is discarded until the first commit, and frame 0 starts at the first frame start after it.
-     - not yet run
+     - ``top-late_config``
    * - R15
      - axi_rst_n alone dropped outstanding reads while the rest of the block waited for them forever.
      - high
      - axi_rst_n also resets the whole block, and every AXI VALID and READY output is low while it is asserted.
-     - not yet run
+     - ``top-resets`` (``axi_rst_n`` alone), ``test-mem``
    * - R16
      - rst_n withdrew or changed AXI requests that were waiting for READY, which AXI forbids.
      - high
      - The guard registers AR, AW and W on axi_rst_n, holds an offered transfer unchanged until accepted, counts it and then drains.
-     - not yet run
+     - ``test-mem`` reset cases (requests waiting for READY held), ``top-resets``
    * - R17
      - With a ring smaller than a frame, a failed write left an older record of the same frame in the entry, and software took it as new.
      - medium
      - Every entry carries a 13-bit sequence number within its frame.
-     - not yet run
+     - ``top-errors``, ``test-pcw``
    * - R18
      - Pending-set writes after a commit and before the next frame start gave that frame a mix of two configurations.
      - medium
      - Pending-set writes get PSLVERR while the set is armed, STATUS.ARMED shows it, and a write in the admission cycle is judged on the state before it.
-     - not yet run
+     - ``test-ctrl`` (writes while armed, write in the decision cycle of an admission), ``top-geometry``
