@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had no part in it and
 worked concrete cases through it. A second review of the plan added cases R13 to
 R18. Every row below is a fault of the plan as first written, shown by a worked
-case. The last column names
-the test or run that covers the row. Each name is a make target.
+case. The last column names the test or run that covers the row, and each name
+is a make target.
 
 .. list-table::
    :header-rows: 1
