@@ -1,0 +1,43 @@
+Known issues
+============
+
+Each line names the issue, the best figure where there is one, and the make
+target that measured it. Targets are those of the requirements and are not
+changed by these results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Issue
+     - Detail
+   * - Block timing at 600 MHz
+     - Full-size synthesis at the slow corner (``make synth``) misses by 133 ps in
+       DML2 (product-buffer read pointer into the decision stage) and by 84 to
+       93 ps in DML1 (direction-table macro read into the first CORDIC add).
+       The register port, the block reset and the ingest ready paths were
+       fixed in the RTL. Figures are estimates before layout.
+   * - Layout not complete
+     - ``make pnr`` passes for pcw, ctrl, ingest, mem and bf. snap stops with
+       1,585 router violations at register-file macro pins. cfar, range_fft,
+       doppler, dml1 and dml2 have not been taken through layout. Gate-level
+       simulation of a synthesized netlist and the start from X in the
+       simulator have not been run.
+   * - Doppler tile rate over a whole frame
+     - 1,025.2 cycles per tile against 1,024 (``make doppler-rate``), after two
+       attempts. The steady state is 1,024.0; the first tile load and the last
+       drain add about 1,900 cycles per frame.
+   * - Frame latency at the request cap
+     - The latency run (``make latency``) covers the target mix (1,024
+       two-target requests, 3,195,344 cycles). A full-size run at the default
+       cap of 2,048 requests with list overflow has not been run.
+   * - Doppler buffer size
+     - The Doppler unit holds about 1.03 Mbit of RAM against 768 kbit in the
+       plan, because a cell is complete only at the end of its pass and the
+       output needs two halves.
+   * - Macro fit
+     - Some arrays fit the ASAP7 macros poorly, the range FFT corner turn takes
+       64 register files at half use (see ``syn/README.rst``).
+   * - Testbench gaps
+     - The point-cloud writer's own testbench has no reset during traffic; the
+       top-level reset test covers a reset with ring writes in flight.
