@@ -245,6 +245,17 @@ module mrs_dml2
     );
   end
 
+  // Copy the head context, to keep the queue read pointer off the residual
+  // subtract. The head changes at least a full schedule before the last pair
+  // merges, which makes the copy exact.
+  logic [DML_P_W-1:0] run_energy;
+  logic [DML_P_W-1:0] run_residual;
+
+  always_ff @(posedge clk) begin
+    run_energy   <= run_ctx.energy;
+    run_residual <= run_ctx.residual;
+  end
+
   // Decision and result
   mrs_dml2_res_t       result;
   logic                res_in_ready;
@@ -257,8 +268,8 @@ module mrs_dml2
     .cost     (red[N_LANE].cost),
     .row      (red[N_LANE].row),
     .offset   (red[N_LANE].offset),
-    .energy   (run_ctx.energy),
-    .residual (run_ctx.residual),
+    .energy   (run_energy),
+    .residual (run_residual),
     .tau2     (tau2),
     .out_valid(done),
     .result   (result)

@@ -26,23 +26,24 @@ module mrs_dml2_decide
 
   // Residual of the best pair, and the pair's second index
   logic signed [  R2S_W-1:0] r2s;
+  logic        [DML_P_W-1:0] r2;
   logic        [STEER_W-1:0] first;
   logic        [STEER_W-1:0] other;
 
+  assign r2s = signed'(R2S_W'(energy)) - signed'(R2S_W'(cost));
+
+  // Clamp here, so the sign bit does not fan out into the multipliers
   always_ff @(posedge clk) begin
     if (in_valid) begin
-      r2s   <= signed'(R2S_W'(energy)) - signed'(R2S_W'(cost));
+      r2    <= r2s[R2S_W-1] ? '0 : DML_P_W'(r2s);
       first <= row;
       other <= row + STEER_W'(offset) + STEER_W'(1);
     end
   end
 
   // Scale the pair residual by tau2
-  logic [DML_P_W-1:0] r2;
   logic [DML_P_W-1:0] prod_hi;
   logic [DML_P_W-1:0] prod_lo;
-
-  assign r2 = r2s[R2S_W-1] ? '0 : DML_P_W'(r2s);
 
   always_ff @(posedge clk) begin
     if (stage_v[0]) begin

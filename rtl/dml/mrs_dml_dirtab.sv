@@ -34,15 +34,15 @@ module mrs_dml_dirtab
     end
   end
 
-  // Bank p is read p + 1 cycles after the quadrant banks, in step with the
-  // CORDIC stage that consumes it.
-  logic               rd_valid_d[N_MICRO+1];
-  logic [STEER_W-1:0] rd_index_d[N_MICRO+1];
+  // Bank p is read p cycles after the quadrant banks and registered, to keep
+  // the macro output off the adder of the CORDIC stage that consumes it.
+  logic               rd_valid_d[N_MICRO];
+  logic [STEER_W-1:0] rd_index_d[N_MICRO];
 
   assign rd_valid_d[0] = rd_valid;
   assign rd_index_d[0] = rd_index;
 
-  for (genvar d = 0; d < N_MICRO; d++) begin : g_delay
+  for (genvar d = 0; d < N_MICRO - 1; d++) begin : g_delay
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rd_valid_d[d+1] <= 1'b0;
@@ -58,7 +58,7 @@ module mrs_dml_dirtab
 
   // One bank per bit plane
   for (genvar p = 0; p < DIR_PLANES; p++) begin : g_bank
-    localparam int unsigned DELAY = (p < N_MICRO) ? p + 1 : 0;
+    localparam int unsigned DELAY = (p < N_MICRO) ? p : 0;
 
     logic               wr_this;
     logic               en;
@@ -82,7 +82,9 @@ module mrs_dml_dirtab
     );
 
     if (p < N_MICRO) begin : g_micro
-      assign dir_bits[p] = rdata;
+      always_ff @(posedge clk) begin
+        dir_bits[p] <= rdata;
+      end
     end else begin : g_quad
       assign quad_bits[p-N_MICRO] = rdata;
     end
