@@ -11,12 +11,12 @@ changed by these results.
 
    * - Issue
      - Detail
-   * - Block timing at 600 MHz
-     - Full-size synthesis at the slow corner (``make synth``) misses by 133 ps in
-       DML2 (product-buffer read pointer into the decision stage) and by 84 to
-       93 ps in DML1 (direction-table macro read into the first CORDIC add).
-       The register port, the block reset and the ingest ready paths were
-       fixed in the RTL. Figures are estimates before layout.
+   * - Block timing margin
+     - Full-size synthesis at the slow corner (``make synth``) meets 600 MHz by
+       9.0 ps, an estimate before layout. The DML2 power sum misses by 10 to
+       18 ps when DML2 is timed alone (``make synth-unit UNIT=dml2``), and the
+       registered direction-table words of DML1 drive about 40 loads each,
+       which layout must buffer.
    * - Layout not complete
      - ``make pnr`` passes for pcw, ctrl, ingest, mem and bf. snap stops with
        1,585 router violations at register-file macro pins. cfar, range_fft,
