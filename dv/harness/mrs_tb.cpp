@@ -1,0 +1,1025 @@
+// Motueka-RSP top-level testbench
+
+#include "mrs_tb.h"
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <sstream>
+
+#include "Vmrs_top.h"
+#include "verilated.h"
+#if VM_COVERAGE
+#include "verilated_cov.h"
+#endif
+
+namespace mrs_tb {
+
+namespace {
+
+const uint32_t kRingId = 4;
+const uint32_t kBurstBeats[5] = {4, 128, 4, 24, 1};
+
+uint32_t entry_field(const uint32_t *words, int hi, int lo) {
+  uint32_t value = 0;
+  for (int bit = lo; bit <= hi; bit++) value |= ((words[bit / 32] >> (bit % 32)) & 1) << (bit - lo);
+  return value;
+}
+
+std::string describe_entry(const uint32_t *words) {
+  char text[512];
+  const uint32_t kind = entry_field(words, 31, 30);
+  if (kind == 1) {
+    std::snprintf(text, sizeof text,
+                  "record frame %u seq %u range %u doppler %u count %u flags 0x%02x az %u frac %d "
+                  "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x",
+                  entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 39, 32),
+                  entry_field(words, 46, 40), entry_field(words, 49, 48), entry_field(words, 63, 56),
+                  entry_field(words, 71, 64), int8_t(entry_field(words, 79, 72)),
+                  entry_field(words, 87, 80), entry_field(words, 98, 96),
+                  int8_t(entry_field(words, 111, 104)), entry_field(words, 120, 112),
+                  entry_field(words, 136, 128), entry_field(words, 159, 144));
+  } else if (kind == 2) {
+    std::snprintf(text, sizeof text,
+                  "summary frame %u seq %u records %u total %u drops %u failed %u requests %u "
+                  "flags 0x%02x range_sat %u doppler_sat %u read_errors %u",
+                  entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 44, 32),
+                  entry_field(words, 63, 48), entry_field(words, 79, 64), entry_field(words, 95, 80),
+                  entry_field(words, 108, 96), entry_field(words, 119, 112),
+                  entry_field(words, 143, 128), entry_field(words, 159, 144),
+                  entry_field(words, 175, 160));
+  } else {
+    std::snprintf(text, sizeof text, "entry of kind %u: %08x %08x %08x %08x %08x %08x", kind,
+                  words[0], words[1], words[2], words[3], words[4], words[5]);
+  }
+  return text;
+}
+
+}  // namespace
+
+// Scene files
+
+bool Scene::load(const std::string &dir) {
+  std::ifstream config(dir + "/config.txt");
+  if (!config) return false;
+  std::string word;
+  while (config >> word) {
+    if (word == "config") {
+      uint32_t index;
+      config >> index;
+      configs.emplace_back();
+    } else {
+      uint32_t value;
+      config >> std::hex >> value >> std::dec;
+      configs.back().emplace_back(std::stoul(word, nullptr, 16), value);
+    }
+  }
+
+  std::ifstream tables(dir + "/tables.txt");
+  std::map<uint32_t, std::vector<uint32_t>> *target = nullptr;
+  while (tables >> word) {
+    if (word == "set") {
+      uint32_t index;
+      tables >> index;
+      sets.emplace_back();
+      target = &sets.back();
+    } else if (word == "large") {
+      target = &large;
+    } else if (word == "table") {
+      uint32_t id, count;
+      tables >> id >> count;
+      std::vector<uint32_t> words(count);
+      for (uint32_t k = 0; k < count; k++) tables >> std::hex >> words[k] >> std::dec;
+      (*target)[id] = words;
+    }
+  }
+
+  std::ifstream scene(dir + "/scene.txt");
+  while (scene >> word) {
+    uint32_t index, config_index, count;
+    std::string name;
+    scene >> index >> config_index >> name >> count;
+    Frame frame;
+    frame.config = config_index;
+    std::ifstream data(dir + "/" + name, std::ios::binary);
+    for (uint32_t k = 0; k < count; k++) {
+      uint8_t raw[16];
+      data.read(reinterpret_cast<char *>(raw), 16);
+      Beat beat;
+      std::memcpy(&beat.data, raw, 8);
+      std::memcpy(&beat.user, raw + 8, 2);
+      beat.last = raw[10];
+      frame.beats.push_back(beat);
+    }
+    frames.push_back(std::move(frame));
+  }
+  return !configs.empty() && !frames.empty();
+}
+
+// Memory
+
+void Memory::write(uint64_t addr, const uint8_t *data, uint64_t bytes, const uint8_t *strobe) {
+  for (uint64_t k = 0; k < bytes; k++) {
+    if (strobe && !strobe[k]) continue;
+    auto &page = pages_[(addr + k) >> 12];
+    if (!page) {
+      page = std::make_unique<std::array<uint8_t, 4096>>();
+      page->fill(0);
+    }
+    (*page)[(addr + k) & 0xFFF] = data[k];
+  }
+}
+
+void Memory::read(uint64_t addr, uint8_t *data, uint64_t bytes) const {
+  for (uint64_t k = 0; k < bytes; k++) {
+    auto found = pages_.find((addr + k) >> 12);
+    data[k] = found == pages_.end() ? 0 : (*found->second)[(addr + k) & 0xFFF];
+  }
+}
+
+// Testbench
+
+Testbench::Testbench(int argc, char **argv, uint64_t seed, const Settings &settings,
+                     const std::string &coverage_name)
+    : context_(new VerilatedContext), settings_(settings), rng_(seed),
+      coverage_name_(coverage_name) {
+  context_->randReset(2);
+  context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
+  context_->commandArgs(argc, argv);
+  top_.reset(new Vmrs_top(context_.get()));
+  model_ = mrs_model_new();
+  top_->clk = 0;
+  top_->rst_n = 0;
+  top_->axi_rst_n = 0;
+  top_->eval();
+  for (int k = 0; k < 8; k++) cycle();
+  rst_n_ = axi_rst_n_ = true;
+  drain_ = false;
+}
+
+Testbench::~Testbench() {
+  top_->final();
+#if VM_COVERAGE
+  if (!coverage_name_.empty()) VerilatedCov::write(coverage_name_.c_str());
+#endif
+  mrs_model_free(model_);
+}
+
+void Testbench::fail(const std::string &message) {
+  errors_++;
+  if (errors_ <= 40)
+    std::printf("ERROR at cycle %" PRIu64 ": %s\n", time_, message.c_str());
+  else if (errors_ == 41)
+    std::printf("further errors are counted but not printed\n");
+}
+
+// Fields of a ring entry that differ from the model's, for the closing table
+void Testbench::note_fields(const uint32_t *words, const uint32_t *expected) {
+  struct Field {
+    const char *name;
+    int hi, lo;
+  };
+  static const Field record[] = {
+      {"frame/seq", 28, 0},  {"range", 39, 32},     {"doppler", 46, 40},   {"count", 49, 48},
+      {"flags.edge", 56, 56}, {"flags.read_error", 57, 57}, {"flags.requested", 58, 58},
+      {"flags.capped", 59, 59}, {"flags.sat", 60, 60}, {"flags.tile", 61, 61},
+      {"az_index", 71, 64},  {"az_frac", 79, 72},   {"az_index2", 87, 80}, {"el_beam", 98, 96},
+      {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144}};
+  static const Field summary[] = {
+      {"frame/seq", 28, 0},  {"records", 44, 32},  {"total", 63, 48},      {"drops", 79, 64},
+      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 119, 112},
+      {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160}};
+  const bool is_record = (expected[0] >> 30) == 1;
+  const Field *fields = is_record ? record : summary;
+  const size_t count = is_record ? sizeof record / sizeof record[0] : sizeof summary / sizeof summary[0];
+  for (size_t k = 0; k < count; k++)
+    if (entry_field(words, fields[k].hi, fields[k].lo) !=
+        entry_field(expected, fields[k].hi, fields[k].lo))
+      field_mismatches_[std::string(is_record ? "record " : "summary ") + fields[k].name]++;
+}
+
+void Testbench::report_fields() const {
+  if (field_mismatches_.empty()) return;
+  std::printf("entry fields that differ from the model:\n");
+  for (const auto &item : field_mismatches_)
+    std::printf("  %-24s %u entries\n", item.first.c_str(), item.second);
+}
+
+bool Testbench::irq() const { return top_->irq; }
+
+uint32_t Testbench::latency() {
+  std::uniform_int_distribution<uint32_t> pick(settings_.latency_min, settings_.latency_max);
+  return pick(rng_);
+}
+
+void Testbench::add_region(uint64_t lo, uint64_t hi, uint32_t kind, uint32_t resp) {
+  regions_.push_back({lo, hi, kind, resp});
+  if (kind & 3)
+    mrs_model_error_range(model_, lo, hi, kind & 3);
+  else
+    mrs_model_protect_range(model_, lo, hi);
+}
+
+void Testbench::clear_error_regions() {
+  regions_.erase(std::remove_if(regions_.begin(), regions_.end(),
+                                [](const Region &region) { return region.kind != 4; }),
+                 regions_.end());
+  mrs_model_clear_error_ranges(model_);
+}
+
+uint32_t Testbench::region_resp(uint64_t addr, uint64_t bytes, uint32_t kind) const {
+  for (const Region &region : regions_)
+    if ((region.kind & kind) && addr < region.hi && addr + bytes > region.lo) return region.resp;
+  return 0;
+}
+
+bool Testbench::protected_range(uint64_t addr, uint64_t bytes) const {
+  for (const Region &region : regions_)
+    if (region.kind == 4 && addr < region.hi && addr + bytes > region.lo) return true;
+  return false;
+}
+
+// One clock cycle: drive inputs, sample the handshakes, then the rising edge
+void Testbench::cycle() {
+  drive();
+  top_->clk = 0;
+  top_->eval();
+  sample();
+  if (model_reset_due_ && time_ >= reset_low_since_ + 1) reset_model();
+  if (apb_done_ && psel_ && drop_after_done_) {
+    psel_ = penable_ = false;
+    apply_apb();
+  }
+  top_->clk = 1;
+  top_->eval();
+  context_->timeInc(1);
+  time_++;
+  if (time_ - last_progress_ > settings_.watchdog) {
+    char state[256];
+    std::snprintf(state, sizeof state,
+                  "; %" PRIu64 " beats accepted, %zu queued, tvalid %d tready %d tuser 0x%04x, "
+                  "%u reads and %u writes outstanding, %zu addresses and %zu W beats waiting, "
+                  "%zu responses due, %u frames admitted by the model",
+                  beats_accepted_, stream_queue_.size(), stream_valid_, top_->s_axis_tready,
+                  stream_beat_.user, reads_outstanding_, writes_outstanding_, aw_queue_.size(),
+                  w_queue_.size(), b_pending_.size() + (b_valid_ ? 1 : 0),
+                  mrs_model_frame_count(model_));
+    std::string waiting;
+    for (const WriteBurst &burst : aw_queue_) {
+      char text[96];
+      std::snprintf(text, sizeof text, "; write id %u at 0x%" PRIx64 " of %u beats waits for W",
+                    burst.id, burst.addr, burst.len + 1);
+      waiting += text;
+    }
+    fail("watchdog: no progress at the ports for " + std::to_string(settings_.watchdog) +
+         " cycles" + state + waiting);
+    std::printf("0 passed, 1 failed\n");
+    std::exit(1);
+  }
+}
+
+void Testbench::drive() {
+  top_->rst_n = rst_n_;
+  top_->axi_rst_n = axi_rst_n_;
+
+  // Stream source with random gaps
+  if (!stream_valid_ && !stream_queue_.empty()) {
+    std::uniform_real_distribution<double> coin(0, 1);
+    if (coin(rng_) >= settings_.stream_gap) {
+      stream_beat_ = stream_queue_.front();
+      stream_queue_.pop_front();
+      stream_valid_ = true;
+    }
+  }
+  top_->s_axis_tvalid = stream_valid_;
+  top_->s_axis_tdata = stream_valid_ ? stream_beat_.data : 0;
+  top_->s_axis_tuser = stream_valid_ ? stream_beat_.user : 0;
+  top_->s_axis_tlast = stream_valid_ ? stream_beat_.last : 0;
+
+  // Memory side: ready with random backpressure
+  std::uniform_real_distribution<double> coin(0, 1);
+  top_->m_axi_awready = coin(rng_) < settings_.aw_ready;
+  top_->m_axi_wready = coin(rng_) < settings_.w_ready;
+  top_->m_axi_arready = coin(rng_) < settings_.ar_ready;
+
+  // Write responses, earliest due first
+  if (!b_valid_) {
+    int best = -1;
+    for (size_t k = 0; k < b_pending_.size(); k++)
+      if (b_pending_[k].time <= time_ && (best < 0 || b_pending_[k].time < b_pending_[best].time))
+        best = static_cast<int>(k);
+    if (best >= 0) {
+      b_current_ = b_pending_[best];
+      b_pending_.erase(b_pending_.begin() + best);
+      b_valid_ = true;
+    }
+  }
+  top_->m_axi_bvalid = b_valid_;
+  top_->m_axi_bid = b_valid_ ? b_current_.id : 0;
+  top_->m_axi_bresp = b_valid_ ? b_current_.resp : 0;
+
+  // Read data, interleaved across IDs, oldest burst of each ID first
+  if (!r_valid_ && coin(rng_) >= settings_.r_gap) {
+    std::vector<size_t> eligible;
+    std::vector<uint32_t> seen;
+    for (size_t k = 0; k < r_pending_.size(); k++) {
+      const uint32_t id = r_pending_[k].id;
+      if (std::find(seen.begin(), seen.end(), id) != seen.end()) continue;
+      seen.push_back(id);
+      if (r_pending_[k].time <= time_) eligible.push_back(k);
+    }
+    if (!eligible.empty()) {
+      std::uniform_int_distribution<size_t> pick(0, eligible.size() - 1);
+      r_current_ = eligible[pick(rng_)];
+      r_valid_ = true;
+    }
+  }
+  top_->m_axi_rvalid = r_valid_;
+  if (r_valid_) {
+    const ReadBurst &burst = r_pending_[r_current_];
+    top_->m_axi_rid = burst.id;
+    top_->m_axi_rresp = burst.resp;
+    top_->m_axi_rlast = burst.beat == burst.len;
+    for (int w = 0; w < 8; w++) {
+      uint32_t word;
+      std::memcpy(&word, &burst.data[burst.beat * 32 + 4 * w], 4);
+      top_->m_axi_rdata[w] = word;
+    }
+  } else {
+    top_->m_axi_rid = 0;
+    top_->m_axi_rresp = 0;
+    top_->m_axi_rlast = 0;
+    for (int w = 0; w < 8; w++) top_->m_axi_rdata[w] = 0;
+  }
+}
+
+void Testbench::check_request(const char *channel, uint64_t addr, uint32_t id, uint32_t len,
+                              uint32_t size, uint32_t burst, bool write) {
+  char text[256];
+  if (burst != 1 || size != 5) {
+    std::snprintf(text, sizeof text, "%s id %u: burst %u size %u, not INCR of 32-byte beats",
+                  channel, id, burst, size);
+    fail(text);
+  }
+  if (addr & 31) {
+    std::snprintf(text, sizeof text, "%s id %u: address 0x%" PRIx64 " not beat aligned", channel,
+                  id, addr);
+    fail(text);
+  }
+  if ((addr & 0xFFF) + uint64_t(len + 1) * 32 > 4096) {
+    std::snprintf(text, sizeof text, "%s id %u: burst at 0x%" PRIx64 " of %u beats crosses 4 KB",
+                  channel, id, addr, len + 1);
+    fail(text);
+  }
+  const bool id_ok = write ? (id == 0 || id == 2 || id == 4) : (id == 1 || id == 3);
+  if (!id_ok || (id != 3 && len + 1 != kBurstBeats[id]) || (id == 3 && len + 1 > 24)) {
+    std::snprintf(text, sizeof text, "%s id %u: %u beats is not a transfer of that client",
+                  channel, id, len + 1);
+    fail(text);
+  }
+}
+
+void Testbench::sample() {
+  char text[256];
+
+  // Ports held while in reset
+  // Track the reset window: n is the first cycle with a reset input low, m the
+  // first with both high again
+  const bool any_low = !rst_n_ || !axi_rst_n_;
+  if (any_low && !in_reset_) {
+    in_reset_ = true;
+    reset_low_since_ = time_;
+    axi_in_reset_ = false;
+  }
+  if (!axi_rst_n_) axi_in_reset_ = true;
+  if (!any_low && in_reset_) {
+    in_reset_ = false;
+    reset_high_since_ = time_;
+    if (axi_in_reset_) axi_reset_end_ = time_;
+  }
+  const uint64_t n = reset_low_since_, m = in_reset_ ? ~0ull : reset_high_since_;
+  char port_text[200];
+  if (time_ >= n + 2 && time_ <= m + 1 &&
+      (top_->s_axis_tready || top_->pready || top_->irq ||
+       (time_ <= m && (top_->pslverr || top_->prdata)))) {
+    std::snprintf(port_text, sizeof port_text,
+                  "in reset (cycle n+%" PRIu64 "): tready %d pready %d pslverr %d prdata 0x%x irq %d",
+                  time_ - n, top_->s_axis_tready, top_->pready, top_->pslverr, top_->prdata,
+                  top_->irq);
+    fail(port_text);
+  }
+  const bool valid_out = top_->m_axi_awvalid || top_->m_axi_wvalid || top_->m_axi_arvalid;
+  if ((!axi_rst_n_ && (valid_out || top_->m_axi_rready || top_->m_axi_bready)) ||
+      (axi_rst_n_ && time_ == axi_reset_end_ && valid_out)) {
+    std::snprintf(port_text, sizeof port_text,
+                  "AXI outputs %s axi_rst_n: awvalid %d wvalid %d arvalid %d rready %d bready %d",
+                  axi_rst_n_ ? "in the first cycle after" : "while", top_->m_axi_awvalid,
+                  top_->m_axi_wvalid, top_->m_axi_arvalid, top_->m_axi_rready,
+                  top_->m_axi_bready);
+    fail(port_text);
+  }
+  if (axi_rst_n_ && time_ > axi_reset_end_ && (!top_->m_axi_rready || !top_->m_axi_bready)) {
+    if (ready_reported_ != time_ - 1) fail("rready or bready low out of reset");
+    ready_reported_ = time_;
+  }
+
+  // VALID held until READY with a stable payload
+  if (axi_rst_n_) {
+    if (aw_prev_.pending &&
+        (!top_->m_axi_awvalid || top_->m_axi_awaddr != aw_prev_.addr ||
+         top_->m_axi_awid != aw_prev_.id || top_->m_axi_awlen != aw_prev_.len))
+      fail("AW dropped or changed before awready");
+    if (ar_prev_.pending &&
+        (!top_->m_axi_arvalid || top_->m_axi_araddr != ar_prev_.addr ||
+         top_->m_axi_arid != ar_prev_.id || top_->m_axi_arlen != ar_prev_.len))
+      fail("AR dropped or changed before arready");
+    if (w_prev_.pending) {
+      bool same = top_->m_axi_wvalid && top_->m_axi_wstrb == w_prev_.strobe &&
+                  top_->m_axi_wlast == w_prev_.last;
+      for (int w = 0; w < 8; w++) same = same && top_->m_axi_wdata[w] == w_prev_.data[w];
+      if (!same) fail("W dropped or changed before wready");
+    }
+  }
+  aw_prev_.pending = axi_rst_n_ && top_->m_axi_awvalid && !top_->m_axi_awready;
+  aw_prev_.addr = top_->m_axi_awaddr;
+  aw_prev_.id = top_->m_axi_awid;
+  aw_prev_.len = top_->m_axi_awlen;
+  ar_prev_.pending = axi_rst_n_ && top_->m_axi_arvalid && !top_->m_axi_arready;
+  ar_prev_.addr = top_->m_axi_araddr;
+  ar_prev_.id = top_->m_axi_arid;
+  ar_prev_.len = top_->m_axi_arlen;
+  w_prev_.pending = axi_rst_n_ && top_->m_axi_wvalid && !top_->m_axi_wready;
+  w_prev_.strobe = top_->m_axi_wstrb;
+  w_prev_.last = top_->m_axi_wlast;
+  for (int w = 0; w < 8; w++) w_prev_.data[w] = top_->m_axi_wdata[w];
+
+  // APB completion, ahead of a beat in the same cycle unless it is a commit that
+  // finds the set not armed
+  bool apb_done = psel_ && penable_ && top_->pready;
+  const bool beat_done = stream_valid_ && top_->s_axis_tready;
+  const bool late_commit = apb_done && pwrite_ && (paddr_ & 0xFFFC) == MRS_REG_CTRL &&
+                           (pwdata_ & 1) && (pstrb_ & 1) && !mrs_model_armed(model_);
+  auto finish_apb = [&]() {
+    apb_rdata_ = top_->prdata;
+    apb_slverr_ = top_->pslverr;
+    apb_done_ = true;
+    if (pwrite_) {
+      const int expected = mrs_model_apb_write(model_, paddr_, pwdata_, pstrb_);
+      if (expected != apb_slverr_) {
+        std::snprintf(text, sizeof text, "APB write 0x%03x = 0x%08x: pslverr %d, model %d",
+                      paddr_, pwdata_, apb_slverr_, expected);
+        fail(text);
+      }
+      if ((paddr_ & 0xFFFC) == MRS_REG_RING_TAIL && !apb_slverr_)
+        ring_tail_register_ = pwdata_;
+      if ((paddr_ & 0xFFFC) == MRS_REG_CTRL && (pwdata_ & 1) && !apb_slverr_) commit_seen = true;
+    } else {
+      uint32_t expected_data;
+      const int expected = mrs_model_apb_read(model_, paddr_, &expected_data);
+      apb_model_rdata_ = expected_data;
+      if (expected != apb_slverr_) {
+        std::snprintf(text, sizeof text, "APB read 0x%03x: pslverr %d, model %d", paddr_,
+                      apb_slverr_, expected);
+        fail(text);
+      }
+      if ((paddr_ & 0xFFFC) == MRS_REG_IRQ_STATUS && irq_check_) {
+        const bool expected_irq = (top_->prdata & irq_enable_) != 0;
+        if (expected_irq != bool(top_->irq) && expected_irq != irq_before_) {
+          std::snprintf(text, sizeof text, "irq %d with IRQ_STATUS 0x%x and IRQ_ENABLE 0x%x",
+                        top_->irq, top_->prdata, irq_enable_);
+          fail(text);
+        }
+      }
+    }
+    if (pwrite_ && (paddr_ & 0xFFFC) == MRS_REG_IRQ_ENABLE && !apb_slverr_)
+      irq_enable_ = pwdata_ & 0x1F;
+  };
+  if (apb_done && !late_commit) finish_apb();
+
+  // Stream beat
+  if (beat_done) {
+    if (in_reset_ && time_ >= reset_low_since_ + 2) fail("stream beat accepted in reset");
+    mrs_model_stream_beat(model_, stream_beat_.data, stream_beat_.user, stream_beat_.last);
+    stream_valid_ = false;
+    beats_accepted_++;
+    last_beat_time = time_;
+    if (first_beat_after_reset == 0 && !in_reset_ && time_ >= reset_high_since_)
+      first_beat_after_reset = time_;
+    progress();
+  }
+  if (apb_done && late_commit) finish_apb();
+
+  // Requests the guard may let through while it drains
+  if (reset_started_ || (in_reset_ && time_ == reset_low_since_ + 1)) {
+    held_aw_ = held_aw_ || top_->m_axi_awvalid;
+    held_ar_ = held_ar_ || top_->m_axi_arvalid;
+    reset_started_ = false;
+  }
+
+  // Address channels
+  if (axi_rst_n_ && top_->m_axi_awvalid && top_->m_axi_awready) {
+    progress();
+    check_request("AW", top_->m_axi_awaddr, top_->m_axi_awid, top_->m_axi_awlen,
+                  top_->m_axi_awsize, top_->m_axi_awburst, true);
+    WriteBurst burst;
+    burst.addr = top_->m_axi_awaddr;
+    burst.id = top_->m_axi_awid;
+    burst.len = top_->m_axi_awlen;
+    burst.beats = 0;
+    burst.old_epoch = drain_ || !rst_n_;
+    burst.ring_index = -1;
+    if (drain_ || !rst_n_) {
+      if (held_aw_)
+        held_aw_ = false;
+      else
+        fail("new write address while the port guard drains");
+    } else {
+      if (!commit_seen) {
+        std::snprintf(text, sizeof text, "write to 0x%" PRIx64 " before the first commit",
+                      burst.addr);
+        fail(text);
+      }
+      if (burst.id == kRingId) {
+        const uint64_t k = ring_writes_issued_++;
+        burst.ring_index = static_cast<int64_t>(k);
+        const uint64_t expected =
+            ring_base_ + (k & ((uint64_t(1) << ring_size_log_) - 1)) * 32;
+        if (burst.addr != expected) {
+          std::snprintf(text, sizeof text, "ring entry %" PRIu64 " written at 0x%" PRIx64
+                        ", expected 0x%" PRIx64, k, burst.addr, expected);
+          fail(text);
+        }
+        if (uint32_t(k) - ring_tail_register_ >= (1u << ring_size_log_)) {
+          std::snprintf(text, sizeof text, "ring entry %" PRIu64 " written with RING_TAIL %u",
+                        k, ring_tail_register_);
+          fail(text);
+        }
+      }
+    }
+    writes_outstanding_++;
+    if (writes_outstanding_ > 32) fail("more than 32 writes outstanding");
+    w_beats_owed_ += static_cast<int64_t>(burst.len) + 1;
+    writes_in_flight_.push_back({burst.addr, burst.addr + uint64_t(burst.len + 1) * 32});
+    aw_queue_.push_back(std::move(burst));
+    complete_writes();
+  }
+  if (axi_rst_n_ && top_->m_axi_wvalid && top_->m_axi_wready) {
+    progress();
+    WBeat beat;
+    for (int w = 0; w < 8; w++) beat.data[w] = top_->m_axi_wdata[w];
+    beat.strobe = top_->m_axi_wstrb;
+    beat.last = top_->m_axi_wlast;
+    w_queue_.push_back(beat);
+    w_beats_owed_--;
+    complete_writes();
+  }
+  if (axi_rst_n_ && top_->m_axi_arvalid && top_->m_axi_arready) {
+    progress();
+    check_request("AR", top_->m_axi_araddr, top_->m_axi_arid, top_->m_axi_arlen,
+                  top_->m_axi_arsize, top_->m_axi_arburst, false);
+    ReadBurst burst;
+    burst.addr = top_->m_axi_araddr;
+    burst.id = top_->m_axi_arid;
+    burst.len = top_->m_axi_arlen;
+    burst.beat = 0;
+    const uint64_t bytes = uint64_t(burst.len + 1) * 32;
+    if (drain_ || !rst_n_) {
+      if (held_ar_)
+        held_ar_ = false;
+      else
+        fail("new read address while the port guard drains");
+    }
+    for (const auto &range : writes_in_flight_) {
+      if (burst.addr < range.second && burst.addr + bytes > range.first) {
+        std::snprintf(text, sizeof text,
+                      "read of 0x%" PRIx64 " (id %u) while a write to it is in flight",
+                      burst.addr, burst.id);
+        fail(text);
+        break;
+      }
+    }
+    burst.resp = region_resp(burst.addr, bytes, 1);
+    burst.data.resize(bytes);
+    memory_.read(burst.addr, burst.data.data(), bytes);
+    const uint64_t due = std::max<uint64_t>(time_ + latency(), r_last_time_[burst.id] + 1);
+    r_last_time_[burst.id] = due;
+    burst.time = due;
+    r_pending_.push_back(std::move(burst));
+    reads_outstanding_++;
+    if (reads_outstanding_ > 32) fail("more than 32 reads outstanding");
+  }
+
+  // Response channels
+  if (b_valid_ && top_->m_axi_bready) {
+    progress();
+    b_valid_ = false;
+    writes_outstanding_--;
+    for (auto it = writes_in_flight_.begin(); it != writes_in_flight_.end(); ++it) {
+      if (it->first == b_current_.addr) {
+        writes_in_flight_.erase(it);
+        break;
+      }
+    }
+    if (b_current_.ring_index >= 0 && !b_current_.old_epoch) ring_write_done(b_current_);
+  }
+  if (r_valid_ && top_->m_axi_rready) {
+    progress();
+    ReadBurst &burst = r_pending_[r_current_];
+    r_valid_ = false;
+    if (burst.beat == burst.len) {
+      r_pending_.erase(r_pending_.begin() + r_current_);
+      reads_outstanding_--;
+    } else {
+      burst.beat++;
+    }
+  }
+
+  // The guard finishes draining once nothing is owed
+  if (drain_ && rst_n_ && reads_outstanding_ == 0 && writes_outstanding_ == 0 &&
+      w_beats_owed_ == 0 && aw_queue_.empty())
+    drain_ = false;
+  irq_before_ = top_->irq;
+}
+
+void Testbench::complete_writes() {
+  char text[256];
+  while (!aw_queue_.empty() && w_queue_.size() >= aw_queue_.front().len + 1) {
+    WriteBurst burst = std::move(aw_queue_.front());
+    aw_queue_.pop_front();
+    const uint32_t beats = burst.len + 1;
+    std::vector<uint8_t> data(beats * 32), strobe(beats * 32);
+    bool zero_strobes = true;
+    for (uint32_t k = 0; k < beats; k++) {
+      const WBeat beat = w_queue_.front();
+      w_queue_.pop_front();
+      if (beat.last != (k == beats - 1)) {
+        std::snprintf(text, sizeof text, "WLAST %u on beat %u of a %u-beat burst (id %u)",
+                      beat.last, k, beats, burst.id);
+        fail(text);
+      }
+      if (beat.strobe != 0xFFFFFFFFu && !(beat.strobe == 0 && burst.old_epoch)) {
+        std::snprintf(text, sizeof text, "WSTRB 0x%08x on a burst to 0x%" PRIx64, beat.strobe,
+                      burst.addr);
+        fail(text);
+      }
+      if (beat.strobe) zero_strobes = false;
+      std::memcpy(&data[k * 32], beat.data.data(), 32);
+      for (int b = 0; b < 32; b++) strobe[k * 32 + b] = (beat.strobe >> b) & 1;
+    }
+
+    // Store unless the region answers with an error or is preloaded
+    const uint64_t bytes = uint64_t(beats) * 32;
+    const uint32_t resp = region_resp(burst.addr, bytes, 2);
+    if (!resp && !protected_range(burst.addr, bytes))
+      memory_.write(burst.addr, data.data(), bytes, strobe.data());
+    if (!zero_strobes && !burst.old_epoch) memory_writes_after_reset++;
+
+    // A failed ring write is checked here, since memory will not hold it
+    if (burst.ring_index >= 0 && resp) {
+      uint32_t expected[MRS_ENTRY_WORDS];
+      const uint32_t *words = reinterpret_cast<const uint32_t *>(data.data());
+      if (!mrs_model_entry(model_, static_cast<uint32_t>(burst.ring_index), expected)) {
+        fail("ring entry " + std::to_string(burst.ring_index) + " written, model has none");
+      } else if (std::memcmp(expected, words, 32) != 0) {
+        note_fields(words, expected);
+        fail("failed ring entry " + std::to_string(burst.ring_index) + ": " +
+             describe_entry(words) + ", model " + describe_entry(expected));
+      }
+    }
+
+    Response response;
+    response.id = burst.id;
+    response.resp = resp;
+    response.old_epoch = burst.old_epoch;
+    response.ring_index = burst.ring_index;
+    response.addr = burst.addr;
+    response.bytes = bytes;
+    const uint64_t due = std::max<uint64_t>(time_ + latency(), b_last_time_[burst.id] + 1);
+    b_last_time_[burst.id] = due;
+    response.time = due;
+    b_pending_.push_back(response);
+  }
+}
+
+void Testbench::ring_write_done(const Response &response) {
+  const uint64_t k = static_cast<uint64_t>(response.ring_index);
+  if (ring_failed_.size() <= k) ring_failed_.resize(k + 1, false);
+  ring_failed_[k] = response.resp != 0;
+  ring_responses_++;
+  uint32_t words[MRS_ENTRY_WORDS];
+  if (mrs_model_entry(model_, static_cast<uint32_t>(k), words) && (words[0] >> 30) == 2) {
+    const uint32_t frame = words[0] & 0xFFFF;
+    mrs_model_frame_done(model_, frame);
+    frames_done_++;
+    last_summary_time = time_;
+    std::printf("  frame %u done at cycle %" PRIu64 " (%u records)\n", frame, time_,
+                (words[0] >> 16) & 0x1FFF);
+    if (settings_.cube_check) check_cubes(frame);
+    if (on_frame_done) on_frame_done(frame);
+  }
+}
+
+// Reset
+
+void Testbench::reset_begin(bool axi_too, bool block_too) {
+  if (block_too) rst_n_ = false;
+  if (axi_too) axi_rst_n_ = false;
+  reset_started_ = true;
+  model_reset_due_ = true;
+  if (axi_too) {
+    // The interconnect drops everything in flight
+    aw_queue_.clear();
+    w_queue_.clear();
+    b_pending_.clear();
+    r_pending_.clear();
+    b_valid_ = r_valid_ = false;
+    reads_outstanding_ = writes_outstanding_ = 0;
+    w_beats_owed_ = 0;
+    writes_in_flight_.clear();
+    aw_prev_.pending = ar_prev_.pending = w_prev_.pending = false;
+  }
+  for (auto &burst : aw_queue_) burst.old_epoch = true;
+  for (auto &response : b_pending_) response.old_epoch = true;
+  if (b_valid_) b_current_.old_epoch = true;
+  drain_ = true;
+  ring_writes_issued_ = ring_responses_ = 0;
+  ring_failed_.clear();
+  ring_tail_ = ring_head_seen_ = 0;
+}
+
+// The block enters reset in the cycle after a reset input is first low, so the
+// model and the register copies kept here are cleared at the end of that cycle
+void Testbench::reset_model() {
+  mrs_model_reset(model_);
+  commit_seen = false;
+  irq_enable_ = 0;
+  ring_tail_register_ = 0;
+  model_reset_due_ = false;
+}
+
+void Testbench::reset_block(uint32_t cycles, bool axi_too, bool block_too) {
+  reset_begin(axi_too, block_too);
+  for (uint32_t k = 0; k < cycles; k++) cycle();
+  rst_n_ = axi_rst_n_ = true;
+}
+
+// APB
+
+void Testbench::apb_transfer(bool write, uint32_t addr, uint32_t data, uint32_t strb,
+                             int expect_err, uint32_t &rdata) {
+  apb_active_ = true;
+  psel_ = true;
+  penable_ = false;
+  pwrite_ = write;
+  paddr_ = addr;
+  pwdata_ = write ? data : 0;
+  pstrb_ = write ? strb : 0;
+  apb_done_ = false;
+  apply_apb();
+  cycle();
+  penable_ = true;
+  apply_apb();
+  uint64_t start = time_;
+  while (!apb_done_) {
+    cycle();
+    if (time_ - start > 100000) {
+      fail("APB transfer never completed");
+      break;
+    }
+  }
+  psel_ = penable_ = false;
+  apply_apb();
+  apb_active_ = false;
+  rdata = apb_rdata_;
+  if (expect_err >= 0 && expect_err != int(apb_slverr_)) {
+    char text[160];
+    std::snprintf(text, sizeof text, "APB %s 0x%03x: pslverr %d, test expects %d",
+                  write ? "write" : "read", addr, apb_slverr_, expect_err);
+    fail(text);
+  }
+}
+
+void Testbench::apply_apb() {
+  top_->psel = psel_;
+  top_->penable = penable_;
+  top_->pwrite = pwrite_;
+  top_->paddr = paddr_;
+  top_->pwdata = pwdata_;
+  top_->pstrb = pstrb_;
+  top_->pprot = 0;
+}
+
+// A write whose first access cycle meets the reset: with access_in_reset false
+// it is decided in the last cycle before the block enters reset, otherwise it
+// waits and is decided in the first cycle after the reset
+void Testbench::apb_write_over_reset(uint32_t addr, uint32_t data, uint32_t cycles, bool axi_too,
+                                     bool access_in_reset) {
+  apb_active_ = true;
+  psel_ = true;
+  penable_ = false;
+  pwrite_ = true;
+  paddr_ = addr;
+  pwdata_ = data;
+  pstrb_ = 0xF;
+  apb_done_ = false;
+  drop_after_done_ = true;
+  apply_apb();
+  if (access_in_reset) reset_begin(axi_too, true);
+  cycle();
+  penable_ = true;
+  apply_apb();
+  if (!access_in_reset) reset_begin(axi_too, true);
+  for (uint32_t k = access_in_reset ? 1 : 0; k < cycles; k++) cycle();
+  rst_n_ = axi_rst_n_ = true;
+  const uint64_t start = time_;
+  while (!apb_done_ && time_ - start < 1000) cycle();
+  if (!apb_done_) fail("APB write held over reset never completed");
+  psel_ = penable_ = false;
+  apply_apb();
+  drop_after_done_ = false;
+  apb_active_ = false;
+}
+
+uint32_t Testbench::apb_read(uint32_t addr, int expect_err) {
+  uint32_t data = 0;
+  apb_transfer(false, addr, 0, 0, expect_err, data);
+  return data;
+}
+
+void Testbench::apb_write(uint32_t addr, uint32_t data, int expect_err, uint32_t strb) {
+  uint32_t unused;
+  apb_transfer(true, addr, data, strb, expect_err, unused);
+}
+
+uint32_t Testbench::apb_read_checked(uint32_t addr) {
+  const uint32_t data = apb_read(addr);
+  if (data != apb_model_rdata_) {
+    char text[160];
+    std::snprintf(text, sizeof text, "register 0x%03x reads 0x%08x, model 0x%08x", addr, data,
+                  apb_model_rdata_);
+    fail(text);
+  }
+  return data;
+}
+
+void Testbench::write_table(uint32_t id, uint32_t set, const std::vector<uint32_t> &words,
+                            int expect_err) {
+  apb_write(MRS_REG_TBL_SEL, id | (set << 8));
+  apb_write(MRS_REG_TBL_INDEX, 0);
+  for (uint32_t word : words) apb_write(MRS_REG_TBL_DATA, word, expect_err);
+}
+
+void Testbench::write_config(const std::vector<std::pair<uint32_t, uint32_t>> &config) {
+  for (const auto &entry : config) apb_write(entry.first, entry.second);
+}
+
+void Testbench::setup_ring(uint64_t base, uint32_t size_log) {
+  apb_write(MRS_REG_RING_BASE_LO, static_cast<uint32_t>(base));
+  apb_write(MRS_REG_RING_BASE_HI, static_cast<uint32_t>(base >> 32));
+  apb_write(MRS_REG_RING_SIZE, size_log);
+  ring_base_ = base;
+  ring_size_log_ = size_log;
+}
+
+void Testbench::commit(int expect_err) { apb_write(MRS_REG_CTRL, 1, expect_err); }
+
+// Stream
+
+void Testbench::queue_beats(const std::vector<Beat> &beats) {
+  stream_queue_.insert(stream_queue_.end(), beats.begin(), beats.end());
+}
+
+// Running with the ring consumer
+
+void Testbench::run(uint64_t cycles) {
+  const uint64_t end = time_ + cycles;
+  while (time_ < end) {
+    cycle();
+    if (!in_consume_ && time_ >= next_consume_) consume();
+  }
+}
+
+bool Testbench::run_until(const std::function<bool()> &done, uint64_t limit, const char *what) {
+  const uint64_t end = time_ + limit;
+  while (!done()) {
+    if (time_ >= end) {
+      fail(std::string("timed out waiting for ") + what);
+      return false;
+    }
+    cycle();
+    if (!in_consume_ && time_ >= next_consume_) consume();
+  }
+  return true;
+}
+
+bool Testbench::ring_idle() const {
+  return ring_tail_ == mrs_model_entry_count(model_) && ring_responses_ == ring_writes_issued_;
+}
+
+void Testbench::consume() {
+  in_consume_ = true;
+  next_consume_ = time_ + settings_.consumer_interval;
+  if (!commit_seen || !rst_n_) {
+    in_consume_ = false;
+    return;
+  }
+  char text[256];
+
+  // Read the head as software would, then the entries below it
+  const uint32_t head = apb_read(MRS_REG_RING_HEAD, 0);
+  if (uint32_t(head - ring_head_seen_) > 0x80000000u) {
+    std::snprintf(text, sizeof text, "RING_HEAD went back from %u to %u", ring_head_seen_, head);
+    fail(text);
+  }
+  if (head > ring_responses_) {
+    std::snprintf(text, sizeof text, "RING_HEAD %u ahead of %" PRIu64 " ring write responses",
+                  head, ring_responses_);
+    fail(text);
+  }
+  ring_head_seen_ = head;
+  const uint32_t available = head - ring_tail_;
+  const uint32_t count = std::min<uint32_t>(available, settings_.consumer_batch);
+  for (uint32_t n = 0; n < count; n++) {
+    const uint32_t k = ring_tail_ + n;
+    uint32_t words[MRS_ENTRY_WORDS], expected[MRS_ENTRY_WORDS];
+    memory_.read(ring_base_ + (uint64_t(k) & ((1ull << ring_size_log_) - 1)) * 32,
+                 reinterpret_cast<uint8_t *>(words), 32);
+    if (!mrs_model_entry(model_, k, expected)) {
+      fail("ring entry " + std::to_string(k) + " below RING_HEAD, model has none: " +
+           describe_entry(words));
+      continue;
+    }
+    const bool failed = k < ring_failed_.size() && ring_failed_[k];
+    const bool identity = (words[0] & 0xFFFFFFFFu) == expected[0] &&
+                          ((words[0] >> 30) == (expected[0] >> 30));
+    if (failed) {
+      if (identity) fail("failed ring entry " + std::to_string(k) + " accepted by its numbers");
+      continue;
+    }
+    if (std::memcmp(words, expected, 32) != 0) {
+      note_fields(words, expected);
+      fail("ring entry " + std::to_string(k) + ": " + describe_entry(words) + "\n    model: " +
+           describe_entry(expected));
+    } else if ((words[0] >> 30) == 1) {
+      records_checked_++;
+    }
+  }
+  if (count) {
+    ring_tail_ += count;
+    apb_write(MRS_REG_RING_TAIL, ring_tail_, 0);
+  }
+  in_consume_ = false;
+}
+
+// Cube contents against the model
+
+void Testbench::check_cubes(uint32_t frame) {
+  uint32_t cfg[MRS_CFG_WORDS];
+  if (!mrs_model_frame_config(model_, frame, cfg)) return;
+  const uint32_t slot = frame & 1;
+  auto base = [&](int lo) { return (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u); };
+  const uint64_t rc_base = base(slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+  const uint64_t dc_base = base(slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+  const uint32_t n_tx = cfg[MRS_CFG_N_TX], n_loop = cfg[MRS_CFG_N_LOOP];
+  const uint32_t n_range = cfg[MRS_CFG_N_RANGE];
+  uint32_t mismatches = 0, units = 0;
+  uint8_t got[128], expected[128];
+  auto compare = [&](uint64_t addr, const char *cube) {
+    units++;
+    memory_.read(addr, got, 128);
+    mrs_model_mem_read(model_, addr, expected, 128);
+    if (std::memcmp(got, expected, 128) != 0 && mismatches++ < 4) {
+      char text[200];
+      for (int s = 0; s < 32; s++) {
+        uint32_t g, e;
+        std::memcpy(&g, got + 4 * s, 4);
+        std::memcpy(&e, expected + 4 * s, 4);
+        if (g != e) {
+          std::snprintf(text, sizeof text,
+                        "frame %u %s unit at 0x%" PRIx64 " sample %d: 0x%08x, model 0x%08x",
+                        frame, cube, addr, s, g, e);
+          fail(text);
+          break;
+        }
+      }
+    }
+  };
+  for (uint32_t b = 0; b < n_range / 2; b++)
+    for (uint32_t t = 0; t < n_tx; t++)
+      for (uint32_t l = 0; l < n_loop; l++)
+        compare(rc_base + ((uint64_t(b) * 12 + t) * 128 + l) * 128, "range cube");
+  for (uint32_t r = 0; r < n_range; r++)
+    for (uint32_t d = 0; d < 128; d++)
+      for (uint32_t g = 0; g < (n_tx + 1) / 2; g++)
+        compare(dc_base + ((uint64_t(r) * 128 + d) * 192 + 32 * g) * 4, "Doppler cube");
+  std::printf("  frame %u cubes: %u units compared, %u differ\n", frame, units, mismatches);
+}
+
+void Testbench::check_registers_against_model(const std::vector<uint32_t> &addrs) {
+  for (uint32_t addr : addrs) apb_read_checked(addr);
+}
+
+}  // namespace mrs_tb

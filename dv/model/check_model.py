@@ -1,0 +1,405 @@
+#!/usr/bin/env python3
+"""Reference model checks against NumPy double precision"""
+
+import argparse
+import ctypes
+import os
+import sys
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+sys.path.insert(0, os.path.join(HERE, "..", "scenes"))
+
+import mrs_dml_tables  # noqa: E402
+import mrs_scene  # noqa: E402
+
+U32 = np.ctypeslib.ndpointer(np.uint32, flags="C")
+U16 = np.ctypeslib.ndpointer(np.uint16, flags="C")
+I32 = np.ctypeslib.ndpointer(np.int32, flags="C")
+I64 = np.ctypeslib.ndpointer(np.int64, flags="C")
+U64 = np.ctypeslib.ndpointer(np.uint64, flags="C")
+
+CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
+
+failures = []
+checks = 0
+
+
+def check(condition, message):
+    global checks
+    checks += 1
+    print("  %s: %s" % ("ok" if condition else "FAIL", message))
+    if not condition:
+        failures.append(message)
+
+
+def load(path):
+    lib = ctypes.CDLL(path)
+    lib.mrs_range_fft.argtypes = [U32, U32, U32, U32]
+    lib.mrs_range_fft.restype = ctypes.c_uint32
+    lib.mrs_doppler_fft.argtypes = [U32, U32, ctypes.c_uint32, U32, U32]
+    lib.mrs_doppler_fft.restype = ctypes.c_uint32
+    lib.mrs_ingest_line.argtypes = [U32, U32, U32, U32]
+    lib.mrs_cfar.argtypes = [U32, U16, U64, U32, U32]
+    lib.mrs_cfar.restype = ctypes.c_uint32
+    lib.mrs_nci_encode.argtypes = [ctypes.c_uint64]
+    lib.mrs_nci_encode.restype = ctypes.c_uint32
+    lib.mrs_nci_decode.argtypes = [ctypes.c_uint32]
+    lib.mrs_nci_decode.restype = ctypes.c_uint64
+    lib.mrs_bf.argtypes = [U32, I32, I32, ctypes.c_uint32]
+    lib.mrs_bf.restype = ctypes.c_uint64
+    lib.mrs_dml1.argtypes = [U32, U32, I32, I32, ctypes.c_uint32, ctypes.c_uint32,
+                             ctypes.c_uint32, I64, I64]
+    lib.mrs_dml1.restype = ctypes.c_uint64
+    lib.mrs_dml2.argtypes = [U32, U32, I64, I64]
+    lib.mrs_dml2.restype = ctypes.c_uint64
+    return lib
+
+
+def config(**fields):
+    cfg = np.zeros(24, np.uint32)
+    merged = dict(mrs_scene.CFG_DEFAULTS)
+    merged.update(mrs_dml_tables.defaults())
+    merged.update(fields)
+    for name, value in merged.items():
+        cfg[CFG[name]] = value & 0xFFFFFFFF
+    return cfg
+
+
+def pack(values):
+    i = np.clip(np.round(values.real), -32768, 32767).astype(np.int64)
+    q = np.clip(np.round(values.imag), -32768, 32767).astype(np.int64)
+    return ((i & 0xFFFF) | ((q & 0xFFFF) << 16)).astype(np.uint32)
+
+
+def unpack(words):
+    words = np.asarray(words, np.uint32)
+    return (words & 0xFFFF).astype(np.int16) + 1j * (words >> 16).astype(np.int16)
+
+
+def windows():
+    return (np.array(mrs_scene.window_words("hann", 256), np.uint32),
+            np.array(mrs_scene.window_words("hann", 128), np.uint32))
+
+
+# Transforms
+
+def check_range_fft(lib, rng):
+    print("range FFT against the DFT")
+    cfg = config(n_samp=256, n_range=256, range_shift=0xFF)
+    window = np.full(256, 65535, np.uint32)
+    line = pack((rng.standard_normal(256) + 1j * rng.standard_normal(256)) * 3000)
+    out = np.zeros(256, np.uint32)
+    lib.mrs_range_fft(cfg, window, line, out)
+    reference = np.fft.fft(unpack(line) * 65535 / 65536) / 256
+    error = np.max(np.abs(unpack(out) - reference))
+    check(error < 1.5, "largest error %.2f LSB with every stage halved" % error)
+
+    # Saturation is flagged only where a value clamps
+    cfg = config(n_samp=256, n_range=256, range_shift=0x00)
+    tone = pack(32000 * np.exp(2j * np.pi * 5 * np.arange(256) / 256))
+    events = lib.mrs_range_fft(cfg, window, tone, out)
+    check(events == 1, "unshifted full-scale tone gives one saturation event")
+
+
+def check_doppler_fft(lib, rng):
+    print("Doppler FFT against the DFT")
+    cfg = config(n_loop=128, doppler_shift=0x7F)
+    window = np.full(128, 65535, np.uint32)
+    samples = pack((rng.standard_normal(128) + 1j * rng.standard_normal(128)) * 3000)
+    out = np.zeros(128, np.uint32)
+    lib.mrs_doppler_fft(cfg, window, 0, samples, out)
+    reference = np.fft.fft(unpack(samples) * 65535 / 65536) / 128
+    error = np.max(np.abs(unpack(out) - reference))
+    check(error < 1.5, "largest error %.2f LSB without phase step" % error)
+
+    step = int(np.floor(2**24 * 11 / (12 * 128) + 0.5))
+    lib.mrs_doppler_fft(cfg, window, step, samples, out)
+    bins = np.arange(128)
+    signed = np.where(bins < 64, bins, bins - 128)
+    rotated = reference * np.exp(-2j * np.pi * signed * step / 2**24)
+    error = np.max(np.abs(unpack(out) - rotated))
+    check(error < 1.5, "largest error %.2f LSB with the slot 11 phase step" % error)
+
+
+def check_chain_sqnr(lib):
+    print("range-Doppler chain SQNR on a full-scale tone")
+    range_window, doppler_window = windows()
+    n_tx, slot = 12, 11
+    cfg = config(n_tx=n_tx, n_loop=128, n_samp=256, n_range=256, recip_ns=0,
+                 range_shift=0xFE, doppler_shift=0x3F)
+    step = mrs_scene.phase_words(n_tx)[slot]
+    for rbin, dbin in ((40.37, 63.4), (100.5, -20.25), (7.0, 3.0)):
+        n = np.arange(256)
+        loops = np.arange(128)
+        chirp = loops * n_tx + slot
+        tone = 32000 * np.exp(2j * np.pi * (rbin * n[None, :] / 256 +
+                                            dbin * chirp[:, None] / (128 * n_tx)))
+        words = pack(tone)
+        cube = np.zeros((128, 256), complex)
+        out = np.zeros(256, np.uint32)
+        info = np.zeros(2, np.uint32)
+        conditioned = np.zeros(256, np.uint32)
+        for loop in range(128):
+            lib.mrs_ingest_line(cfg, words[loop], conditioned, info)
+            lib.mrs_range_fft(cfg, range_window, conditioned, out)
+            cube[loop] = unpack(out)
+        result = np.zeros((256, 128), complex)
+        column = np.zeros(128, np.uint32)
+        for r in range(256):
+            lib.mrs_doppler_fft(cfg, doppler_window, step, pack(cube[:, r]), column)
+            result[r] = unpack(column)
+
+        # Double precision from the same 16-bit input, windows and shifts
+        x = unpack(words.ravel()).reshape(128, 256)
+        ranged = np.fft.fft(x * range_window / 65536, axis=1) / 128
+        doppler = np.fft.fft(ranged * doppler_window[:, None] / 65536, axis=0) / 64
+        bins = np.arange(128)
+        signed = np.where(bins < 64, bins, bins - 128)
+        reference = (doppler * np.exp(-2j * np.pi * signed * step / 2**24)[:, None]).T
+        sqnr = 10 * np.log10(np.sum(np.abs(reference) ** 2) /
+                             np.sum(np.abs(result - reference) ** 2))
+        check(sqnr >= 70, "tone at range %.2f, Doppler %.2f, slot 11: SQNR %.1f dB"
+              % (rbin, dbin, sqnr))
+
+
+# Ingest and beamformer
+
+def check_ingest(lib, rng):
+    print("ingest against an integer NumPy version")
+    n_samp, taper, threshold = 64, 5, 20000 ** 2
+    cfg = config(n_samp=n_samp, recip_ns=round(65536 / n_samp), intf_ctrl=0x1 | (taper << 8),
+                 intf_threshold=threshold)
+    x = (rng.standard_normal(n_samp) + 1j * rng.standard_normal(n_samp)) * 3000 + 700 - 400j
+    x[20:24] *= 12
+    x[50] = 32767 + 100j
+    words = pack(x)
+    out = np.zeros(256, np.uint32)
+    info = np.zeros(2, np.uint32)
+    lib.mrs_ingest_line(cfg, words, out, info)
+    xi = (words & 0xFFFF).astype(np.int16).astype(np.int64)
+    xq = (words >> 16).astype(np.int16).astype(np.int64)
+    recip = round(65536 / n_samp)
+    mean_i = (int(xi.sum()) * recip + 2**15) >> 16
+    mean_q = (int(xq.sum()) * recip + 2**15) >> 16
+    u_i = np.clip(xi - mean_i, -32768, 32767)
+    u_q = np.clip(xq - mean_q, -32768, 32767)
+    hit = xi * xi + xq * xq > threshold
+    zeros = np.flatnonzero(hit)
+    for n in range(n_samp):
+        if hit[n]:
+            u_i[n] = u_q[n] = 0
+            continue
+        distance = np.min(np.abs(zeros - n)) if len(zeros) else 1 << 20
+        if 1 <= distance <= taper:
+            weight = round(65536 * (1 - np.cos(np.pi * distance / (taper + 1))) / 2)
+            u_i[n] = (u_i[n] * weight + 2**15) >> 16
+            u_q[n] = (u_q[n] * weight + 2**15) >> 16
+    got_i = (out[:n_samp] & 0xFFFF).astype(np.int16)
+    got_q = (out[:n_samp] >> 16).astype(np.int16)
+    check(np.array_equal(got_i, u_i) and np.array_equal(got_q, u_q),
+          "DC removal, zeroing and taper agree sample for sample")
+    check(info[0] == 1 and info[1] == int(hit.sum()),
+          "clip flag %d and %d zeroed samples" % (info[0], info[1]))
+
+
+def check_beamformer(lib, rng):
+    print("beamformer against the DFT")
+    cfg = config()
+    worst = 0.0
+    for level in (2**18, 2**9, 7):
+        for _ in range(50):
+            beam = rng.uniform(0, 64)
+            m = np.arange(64)
+            row = np.exp(2j * np.pi * beam * m / 64) * level + \
+                level * 0.05 * (rng.standard_normal(64) + 1j * rng.standard_normal(64))
+            elev = np.exp(2j * np.pi * rng.uniform(0, 8) * np.arange(8) / 8) * level
+            values = np.concatenate([row, elev])
+            i = np.clip(np.round(values.real), -2**19, 2**19 - 1).astype(np.int32)
+            q = np.clip(np.round(values.imag), -2**19, 2**19 - 1).astype(np.int32)
+            result = int(lib.mrs_bf(cfg, i, q, 0))
+            az_beam = (result >> 20) & 0x3F
+            power = np.abs(np.fft.fft(i[:64] + 1j * q[:64])) ** 2
+            worst = max(worst, 1 - power[az_beam] / power.max())
+    check(worst < 0.05, "azimuth beam within %.1f%% of the largest DFT power" % (100 * worst))
+
+
+# CFAR
+
+def check_cfar(lib):
+    print("CFAR cases")
+    cfg = config(n_range=16, cfar_ctrl=0x01084110, cfar_scale=0x0A00)
+    encode = lib.mrs_nci_encode
+    base = np.full(16 * 128, encode(1000), np.uint16)
+    list_out = np.zeros(4096, np.uint64)
+    total = np.zeros(1, np.uint32)
+    drops = np.zeros(1, np.uint32)
+
+    # A single strong cell with a strong cell in its training window
+    grid = base.copy()
+    grid[5 * 128 + 10] = encode(1000000)
+    grid[5 * 128 + 14] = encode(20000)
+    count = lib.mrs_cfar(cfg, grid, list_out, total, drops)
+    cells = [(int(e >> 32) & 0xFF, int(e >> 25) & 0x7F) for e in list_out[:count]]
+    check((5, 10) in cells and (5, 14) not in cells,
+          "strong target detected, weaker cell in its window not (%s)" % cells)
+
+    # Doppler wrap and range bin 0
+    grid = base.copy()
+    grid[0 * 128 + 127] = encode(500000)
+    grid[0 * 128 + 0] = encode(500000)
+    count = lib.mrs_cfar(cfg, grid, list_out, total, drops)
+    cells = [(int(e >> 32) & 0xFF, int(e >> 25) & 0x7F) for e in list_out[:count]]
+    check(cells == [(0, 0)], "equal pair across the wrap keeps bin 0 only (%s)" % cells)
+
+    # L-shaped plateau gives two detections
+    grid = base.copy()
+    for r, d in ((8, 40), (8, 41), (9, 40)):
+        grid[r * 128 + d] = encode(400000)
+    count = lib.mrs_cfar(cfg, grid, list_out, total, drops)
+    cells = [(int(e >> 32) & 0xFF, int(e >> 25) & 0x7F) for e in list_out[:count]]
+    check(cells == [(8, 40)], "L plateau with its corner first gives one detection (%s)" % cells)
+    grid = base.copy()
+    for r, d in ((8, 42), (9, 40), (9, 41), (9, 42)):
+        grid[r * 128 + d] = encode(400000)
+    count = lib.mrs_cfar(cfg, grid, list_out, total, drops)
+    cells = [(int(e >> 32) & 0xFF, int(e >> 25) & 0x7F) for e in list_out[:count]]
+    check(cells == [(8, 42), (9, 40)], "L plateau with two free ends gives two (%s)" % cells)
+
+    # Overflow keeps the largest keys in scan order
+    cfg = config(n_range=256, cfar_ctrl=0x01084110, cfar_scale=0x0001)
+    grid = np.zeros(256 * 128, np.uint16)
+    rng = np.random.default_rng(3)
+    for r in range(0, 256, 2):
+        for d in range(0, 128, 2):
+            grid[r * 128 + d] = encode(int(rng.integers(5000, 500000)))
+    count = lib.mrs_cfar(cfg, grid, list_out, total, drops)
+    check(total[0] == 8192 and drops[0] == 4096 and count == 4096,
+          "8,192 detections give 4,096 kept and 4,096 dropped")
+    snr = (list_out[:count] >> np.uint64(16)) & np.uint64(0x1FF)
+    order = (list_out[:count] >> np.uint64(32)) * 128 + ((list_out[:count] >> np.uint64(25)) & np.uint64(0x7F))
+    check(bool(np.all(np.diff(order.astype(np.int64)) > 0)), "kept list is in scan order")
+    check(int(snr.min()) >= 0, "lowest kept SNR %d" % int(snr.min()))
+
+
+# DML
+
+def row_words(rows, level):
+    """Scale complex rows to 20-bit elements"""
+    scaled = rows * level
+    i = np.clip(np.round(scaled.real), -2**19, 2**19 - 1).astype(np.int32)
+    q = np.clip(np.round(scaled.imag), -2**19, 2**19 - 1).astype(np.int32)
+    return i, q
+
+
+def run_dml(lib, cfg, tables, i, q, noise=0, requests=0):
+    products = np.zeros(512, np.int64)
+    scalars = np.zeros(4, np.int64)
+    result = lib.mrs_dml1(cfg, tables[5], np.ascontiguousarray(i), np.ascontiguousarray(q),
+                          noise, 0, requests, products, scalars)
+    return result, products, scalars
+
+
+def check_dml(lib, rng, trials):
+    array = mrs_scene.Array(7)
+    steering = array.steering()
+    tables = {k: np.array(v, np.uint32) for k, v in mrs_dml_tables.build(steering).items()}
+    k_gain = mrs_dml_tables.cordic_gain()
+    cfg = config()
+
+    print("DML1 scalar product PSNR")
+    error = 0.0
+    count = 0
+    for _ in range(20):
+        i = rng.integers(-2**19, 2**19, 64).astype(np.int32)
+        q = rng.integers(-2**19, 2**19, 64).astype(np.int32)
+        _, products, scalars = run_dml(lib, cfg, tables, i, q)
+        b = int(scalars[0])
+        r = (products[0::2] + 1j * products[1::2]) * 2.0 ** (-b)
+        reference = k_gain / 64 * (np.conj(steering) @ (i + 1j * q))
+        error += np.sum(np.abs(r - reference) ** 2)
+        count += 256
+    psnr = 10 * np.log10((k_gain * 2**19) ** 2 / (error / count))
+    check(psnr >= 90, "PSNR %.1f dB" % psnr)
+
+    print("DML1 argmax at 10 dB per channel")
+    for level in (2**17, 2**10, 24):
+        same = near = 0
+        for _ in range(trials):
+            u = rng.uniform(-0.8, 0.8)
+            x = array.steering_at(u)[0]
+            noise = np.sqrt(0.1 / 2) * (rng.standard_normal(64) + 1j * rng.standard_normal(64))
+            rows = (x + noise) * np.exp(2j * np.pi * rng.uniform())
+            i, q = row_words(rows, level / 1.5)
+            result, _, _ = run_dml(lib, cfg, tables, i, q)
+            index = int(result >> np.uint64(11)) & 0xFF
+            reference, _ = mrs_dml_tables.dml1_reference((i + 1j * q)[None, :], steering)
+            same += index == reference[0]
+            near += abs(index - int(reference[0])) <= 1
+        check(same >= 0.99 * trials and near == trials,
+              "amplitude %d LSB: %d of %d equal, %d within one" % (level / 1.5, same, trials, near))
+
+    print("DML2 decisions, equal-power coherent pairs 0.7 beamwidths apart at 20 dB")
+    pairs = max(trials * 4, 200)
+    agree = two_model = two_reference = 0
+    tau1, tau2 = 1311 / 65536, 16384 / 4096
+    for _ in range(pairs):
+        centre = rng.uniform(-0.7, 0.7)
+        spacing = 0.7 * 2 / 64
+        u1, u2 = centre - spacing / 2, centre + spacing / 2
+        rows = array.steering_at(u1)[0] + np.exp(2j * np.pi * rng.uniform()) * array.steering_at(u2)[0]
+        rows = rows + np.sqrt(0.01 / 2) * (rng.standard_normal(64) + 1j * rng.standard_normal(64))
+        level = 2**16
+        i, q = row_words(rows, level)
+        result, products, scalars = run_dml(lib, cfg, tables, i, q)
+        requested = (int(result) >> 1) & 1
+        decision = lib.mrs_dml2(cfg, tables[6], products, scalars) if requested else 0
+        model_two = requested and (decision >> 16) & 1
+        model_pair = ((decision >> 8) & 0xFF, decision & 0xFF)
+
+        # Double-precision decision with the same thresholds
+        x = (i + 1j * q).astype(complex)
+        power = np.abs(np.conj(steering) @ x) ** 2 / 64
+        energy = np.sum(np.abs(x) ** 2)
+        best = int(np.argmax(power))
+        p1 = power[best]
+        if 0 < best < 255:
+            pa, pc = power[best - 1], power[best + 1]
+            d = 2 * p1 - pa - pc
+            p1 = p1 + (pc - pa) ** 2 / (8 * d) if d > 0 else p1
+        wanted = (energy - p1) > tau1 * energy
+        a, c, cost, _ = mrs_dml_tables.dml2_reference(x[None, :], steering)[0]
+        cost = cost / 64
+        reference_two = wanted and (energy - p1) > tau2 * (energy - cost)
+        two_model += bool(model_two)
+        two_reference += bool(reference_two)
+        agree += (bool(model_two) == bool(reference_two)) and \
+            (not reference_two or model_pair == (a, c))
+    check(agree >= 0.98 * pairs, "%d of %d decisions and pairs agree" % (agree, pairs))
+    print("  double precision decides two targets in %d of %d trials, the model in %d"
+          % (two_reference, pairs, two_model))
+    check(two_reference >= 0.9 * pairs, "double precision takes the two-target hypothesis")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("library", help="shared library of the model")
+    parser.add_argument("--trials", type=int, default=200)
+    args = parser.parse_args()
+    lib = load(args.library)
+    rng = np.random.default_rng(11)
+    check_range_fft(lib, rng)
+    check_doppler_fft(lib, rng)
+    check_chain_sqnr(lib)
+    check_ingest(lib, rng)
+    check_beamformer(lib, rng)
+    check_cfar(lib)
+    check_dml(lib, rng, args.trials)
+    passed = checks - len(failures)
+    print("%d passed, %d failed" % (passed, len(failures)))
+    return 1 if failures else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,694 @@
+// Block model: registers, tables, stream, frame stages and ring
+
+#include <algorithm>
+#include <array>
+#include <cstring>
+#include <memory>
+#include <unordered_map>
+#include <vector>
+
+#include "mrs_model_int.h"
+
+using namespace mrs;
+
+namespace {
+
+const uint32_t kId = 0x4D520100;
+
+const uint32_t kCfgReset[MRS_CFG_WORDS] = {
+    12, 128, 256, 256, 256, 0xFE, 0x3F, 0, 0x12084110, 0x0A00, 1311, 342, 16384, 2048, 0,
+    0xFFFFFFFF,
+    0,  0,   0,   0,   0,   0,    0,    0};
+
+const uint32_t kCfgMask[MRS_CFG_WORDS] = {
+    0xF,    0xFF,   0x1FF, 0x1FF, 0xFFFF,     0xFF,       0x7F, 0x1,
+    0x1F0FF331, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF, 0x1FFF, 0xF01, 0xFFFFFFFF,
+    0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF};
+
+// Sparse byte memory of 4 KB pages, zero where never written
+class Memory {
+ public:
+  void write(uint64_t addr, const uint8_t *data, uint64_t bytes) {
+    while (bytes) {
+      const uint64_t offset = addr & 0xFFF;
+      const uint64_t chunk = std::min<uint64_t>(bytes, 4096 - offset);
+      std::memcpy(page(addr >> 12).data() + offset, data, chunk);
+      addr += chunk;
+      data += chunk;
+      bytes -= chunk;
+    }
+  }
+  void read(uint64_t addr, uint8_t *data, uint64_t bytes) const {
+    while (bytes) {
+      const uint64_t offset = addr & 0xFFF;
+      const uint64_t chunk = std::min<uint64_t>(bytes, 4096 - offset);
+      auto found = pages_.find(addr >> 12);
+      if (found == pages_.end())
+        std::memset(data, 0, chunk);
+      else
+        std::memcpy(data, found->second->data() + offset, chunk);
+      addr += chunk;
+      data += chunk;
+      bytes -= chunk;
+    }
+  }
+
+ private:
+  std::array<uint8_t, 4096> &page(uint64_t number) {
+    auto &slot = pages_[number];
+    if (!slot) {
+      slot = std::make_unique<std::array<uint8_t, 4096>>();
+      slot->fill(0);
+    }
+    return *slot;
+  }
+  std::unordered_map<uint64_t, std::unique_ptr<std::array<uint8_t, 4096>>> pages_;
+};
+
+struct Range {
+  uint64_t lo, hi;
+  uint32_t kind;
+};
+
+struct Frame {
+  uint32_t number = 0;
+  uint32_t slot = 0;
+  uint32_t cfg[MRS_CFG_WORDS] = {};
+  bool aborted = false;
+  bool tile_read_error = false;
+  bool cube_write_error = false;
+  uint32_t range_sat = 0;
+  uint32_t doppler_sat = 0;
+  uint32_t requests = 0;
+  bool done = false;
+};
+
+uint32_t sat16(uint32_t value) { return value > 0xFFFF ? 0xFFFF : value; }
+
+}  // namespace
+
+struct mrs_model {
+  // Registers
+  uint32_t pending[MRS_CFG_WORDS];
+  uint32_t armed_cfg[MRS_CFG_WORDS];
+  uint32_t active[MRS_CFG_WORDS];
+  bool armed = false;
+  bool configured = false;
+  bool angle_hold = false;
+  uint32_t irq_status = 0, irq_enable = 0, err_status = 0;
+  uint32_t coal_count = 0, coal_timeout = 0;
+  uint32_t ring_base_lo = 0, ring_base_hi = 0, ring_size = 4, ring_tail = 0;
+  uint32_t tbl_sel = 0, tbl_index = 0;
+  uint32_t frame_next = 0;
+  uint32_t cnt_frames = 0, cnt_aborts = 0, cnt_discard = 0, cnt_interference = 0,
+           cnt_lines = 0, cnt_range_sat = 0, cnt_doppler_sat = 0, cnt_ring_errors = 0,
+           cnt_snap_errors = 0, cnt_frames_done = 0, clip_flags = 0;
+
+  // Tables: small sets and the large tables
+  std::vector<uint32_t> small[2][5];
+  std::vector<uint32_t> large[2];
+
+  // Stream state
+  bool in_frame = false;
+  uint32_t line_loop = 0, line_tx = 0, line_rx = 0, beat = 0;
+  std::vector<uint32_t> line;
+  std::vector<uint32_t> chirp;  // 16 receivers x 256 bins of the current chirp
+  std::vector<Frame> frames;
+
+  // Memory and ring
+  Memory memory;
+  std::vector<Range> ranges;
+  uint64_t entry_count = 0;
+  std::vector<std::array<uint32_t, MRS_ENTRY_WORDS>> entries;
+
+  mrs_model() {
+    for (int set = 0; set < 2; set++)
+      for (uint32_t id = 0; id < 5; id++) small[set][id].assign(mrs_table_words(id), 0);
+    large[0].assign(mrs_table_words(MRS_TBL_DIRECTION), 0);
+    large[1].assign(mrs_table_words(MRS_TBL_PAIR), 0);
+    reset();
+  }
+
+  void reset() {
+    std::copy(kCfgReset, kCfgReset + MRS_CFG_WORDS, pending);
+    std::copy(kCfgReset, kCfgReset + MRS_CFG_WORDS, active);
+    armed = configured = angle_hold = false;
+    irq_status = irq_enable = err_status = 0;
+    coal_count = coal_timeout = 0;
+    ring_base_lo = ring_base_hi = 0;
+    ring_size = 4;
+    ring_tail = 0;
+    tbl_sel = tbl_index = 0;
+    frame_next = 0;
+    cnt_frames = cnt_aborts = cnt_discard = cnt_interference = cnt_lines = 0;
+    cnt_range_sat = cnt_doppler_sat = cnt_ring_errors = cnt_snap_errors = 0;
+    cnt_frames_done = clip_flags = 0;
+    in_frame = false;
+    frames.clear();
+    entries.clear();
+    entry_count = 0;
+  }
+
+  // Memory access with injected errors and protected regions
+  bool overlaps(uint64_t addr, uint64_t bytes, uint32_t kind) const {
+    for (const Range &range : ranges)
+      if ((range.kind & kind) && addr < range.hi && addr + bytes > range.lo) return true;
+    return false;
+  }
+  bool write_burst(uint64_t addr, const uint8_t *data, uint64_t bytes) {
+    if (overlaps(addr, bytes, 2)) return false;
+    if (!overlaps(addr, bytes, 4)) memory.write(addr, data, bytes);
+    return true;
+  }
+  bool read_burst(uint64_t addr, uint8_t *data, uint64_t bytes) {
+    memory.read(addr, data, bytes);
+    return !overlaps(addr, bytes, 1);
+  }
+
+  void set_error(uint32_t bit) {
+    if (!((err_status >> bit) & 1)) irq_status |= 1u << MRS_IRQ_ERROR;
+    err_status |= 1u << bit;
+  }
+
+  bool set_in_use(uint32_t set) const {
+    for (const Frame &frame : frames)
+      if (!frame.done && (frame.cfg[MRS_CFG_TABLE_SET] & 1) == set) return true;
+    return false;
+  }
+  bool angle_busy() const {
+    for (const Frame &frame : frames)
+      if (!frame.done) return true;
+    return false;
+  }
+
+  static uint64_t base(const uint32_t *cfg, int lo) {
+    return (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u);
+  }
+  uint64_t ring_base() const { return (uint64_t(ring_base_hi & 0xFF) << 32) | (ring_base_lo & ~31u); }
+
+  static bool geometry_ok(const uint32_t *cfg) {
+    const uint32_t n_tx = cfg[MRS_CFG_N_TX], n_loop = cfg[MRS_CFG_N_LOOP];
+    const uint32_t n_samp = cfg[MRS_CFG_N_SAMP], n_range = cfg[MRS_CFG_N_RANGE];
+    return n_tx >= 1 && n_tx <= 12 && n_loop >= 1 && n_loop <= 128 && n_samp >= 2 &&
+           n_samp <= 256 && !(n_samp & 1) && n_range >= 2 && n_range <= 256 && !(n_range & 1);
+  }
+
+  const std::vector<uint32_t> &table(const Frame &frame, uint32_t id) const {
+    return small[frame.cfg[MRS_CFG_TABLE_SET] & 1][id];
+  }
+
+  int apb_write(uint32_t addr, uint32_t data, uint32_t strb);
+  int apb_read(uint32_t addr, uint32_t &data);
+  void stream_beat(uint64_t data, uint32_t user, bool last);
+  void admit();
+  void abort_frame();
+  void line_done();
+  void end_acquisition();
+  void process(Frame &frame);
+  void write_entry(const uint32_t *words, bool &failed);
+};
+
+// Registers
+
+int mrs_model::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
+  addr &= 0xFFFC;
+  uint32_t byte_mask = 0;
+  for (int b = 0; b < 4; b++)
+    if ((strb >> b) & 1) byte_mask |= 0xFFu << (8 * b);
+  auto merge = [&](uint32_t old_value) { return (old_value & ~byte_mask) | (data & byte_mask); };
+
+  if (addr >= MRS_REG_CFG_BASE && addr < MRS_REG_CFG_BASE + 4 * MRS_CFG_WORDS) {
+    if (armed) return 1;
+    const uint32_t word = (addr - MRS_REG_CFG_BASE) / 4;
+    pending[word] = merge(pending[word]) & kCfgMask[word];
+    return 0;
+  }
+  switch (addr) {
+    case MRS_REG_CTRL: {
+      const uint32_t value = merge(angle_hold ? 2u : 0u);
+      if ((byte_mask & 1) && (value & 1)) {
+        if (!armed) {
+          if (!geometry_ok(pending)) return 1;
+          std::copy(pending, pending + MRS_CFG_WORDS, armed_cfg);
+          armed = true;
+          configured = true;
+        }
+      }
+      angle_hold = (value >> 1) & 1;
+      return 0;
+    }
+    case MRS_REG_IRQ_STATUS:
+      irq_status &= ~(merge(0) & 0x1F);
+      return 0;
+    case MRS_REG_IRQ_ENABLE:
+      irq_enable = merge(irq_enable) & 0x1F;
+      return 0;
+    case MRS_REG_ERR_STATUS:
+      err_status &= ~(merge(0) & 0x1FF);
+      return 0;
+    case MRS_REG_COAL_COUNT:
+      coal_count = merge(coal_count) & 0xFFFF;
+      return 0;
+    case MRS_REG_COAL_TIMEOUT:
+      coal_timeout = merge(coal_timeout) & 0xFFFFFF;
+      return 0;
+    case MRS_REG_RING_BASE_LO:
+      if (configured) return 1;
+      ring_base_lo = merge(ring_base_lo) & 0xFFFFFFE0u;
+      return 0;
+    case MRS_REG_RING_BASE_HI:
+      if (configured) return 1;
+      ring_base_hi = merge(ring_base_hi) & 0xFF;
+      return 0;
+    case MRS_REG_RING_SIZE: {
+      if (configured) return 1;
+      const uint32_t value = merge(ring_size) & 0x1F;
+      if (value < 4 || value > 16) return 1;
+      ring_size = value;
+      return 0;
+    }
+    case MRS_REG_RING_TAIL:
+      ring_tail = merge(ring_tail);
+      return 0;
+    case MRS_REG_TBL_SEL:
+      tbl_sel = merge(tbl_sel) & 0x107;
+      return 0;
+    case MRS_REG_TBL_INDEX:
+      tbl_index = merge(tbl_index) & 0xFFFF;
+      return 0;
+    case MRS_REG_TBL_DATA: {
+      const uint32_t id = tbl_sel & 7;
+      const uint32_t set = (tbl_sel >> 8) & 1;
+      if (id >= MRS_TBL_COUNT) return 1;
+      if (tbl_index >= mrs_table_words(id)) return 1;
+      if (id < 5) {
+        if (set_in_use(set)) return 1;
+        small[set][id][tbl_index] = data & byte_mask;
+      } else {
+        if (!angle_hold || angle_busy()) return 1;
+        large[id - 5][tbl_index] = data & byte_mask;
+      }
+      tbl_index = (tbl_index + 1) & 0xFFFF;
+      return 0;
+    }
+    case MRS_REG_CLIP_FLAGS:
+      clip_flags &= ~merge(0);
+      return 0;
+    default:
+      return 1;
+  }
+}
+
+int mrs_model::apb_read(uint32_t addr, uint32_t &data) {
+  addr &= 0xFFFC;
+  data = 0;
+  if (addr >= MRS_REG_CFG_BASE && addr < MRS_REG_CFG_BASE + 4 * MRS_CFG_WORDS) {
+    data = pending[(addr - MRS_REG_CFG_BASE) / 4];
+    return 0;
+  }
+  switch (addr) {
+    case MRS_REG_ID: data = kId; return 0;
+    case MRS_REG_CTRL: data = angle_hold ? 2 : 0; return 0;
+    case MRS_REG_STATUS:
+      data = (configured ? 1u : 0u) | (armed ? 2u : 0u) | (set_in_use(0) ? 0x80u : 0u) |
+             (set_in_use(1) ? 0x100u : 0u);
+      return 0;
+    case MRS_REG_IRQ_STATUS: data = irq_status; return 0;
+    case MRS_REG_IRQ_ENABLE: data = irq_enable; return 0;
+    case MRS_REG_ERR_STATUS: data = err_status; return 0;
+    case MRS_REG_FRAME_NEXT: data = frame_next & 0xFFFF; return 0;
+    case MRS_REG_COAL_COUNT: data = coal_count; return 0;
+    case MRS_REG_COAL_TIMEOUT: data = coal_timeout; return 0;
+    case MRS_REG_RING_BASE_LO: data = ring_base_lo; return 0;
+    case MRS_REG_RING_BASE_HI: data = ring_base_hi; return 0;
+    case MRS_REG_RING_SIZE: data = ring_size; return 0;
+    case MRS_REG_RING_HEAD: data = static_cast<uint32_t>(entry_count); return 0;
+    case MRS_REG_RING_TAIL: data = ring_tail; return 0;
+    case MRS_REG_TBL_SEL: data = tbl_sel; return 0;
+    case MRS_REG_TBL_INDEX: data = tbl_index; return 0;
+    case MRS_REG_TBL_DATA: return 0;
+    case MRS_REG_CNT_FRAMES: data = cnt_frames; return 0;
+    case MRS_REG_CNT_ABORTS: data = cnt_aborts; return 0;
+    case MRS_REG_CNT_STALL: return 0;
+    case MRS_REG_CNT_DISCARD: data = cnt_discard; return 0;
+    case MRS_REG_CNT_INTERFERENCE: data = cnt_interference; return 0;
+    case MRS_REG_CNT_LINES: data = cnt_lines; return 0;
+    case MRS_REG_CNT_RANGE_SAT: data = cnt_range_sat; return 0;
+    case MRS_REG_CNT_DOPPLER_SAT: data = cnt_doppler_sat; return 0;
+    case MRS_REG_CNT_RING_ERRORS: data = cnt_ring_errors; return 0;
+    case MRS_REG_CNT_SNAP_ERRORS: data = cnt_snap_errors; return 0;
+    case MRS_REG_CNT_FRAMES_DONE: data = cnt_frames_done; return 0;
+    case MRS_REG_CLIP_FLAGS: data = clip_flags; return 0;
+    default: return 1;
+  }
+}
+
+// Stream and acquisition
+
+void mrs_model::admit() {
+  if (armed) {
+    std::copy(armed_cfg, armed_cfg + MRS_CFG_WORDS, active);
+    armed = false;
+  }
+  Frame frame;
+  frame.number = frame_next;
+  frame.slot = frame_next & 1;
+  std::copy(active, active + MRS_CFG_WORDS, frame.cfg);
+  frames.push_back(frame);
+  frame_next = (frame_next + 1) & 0xFFFF;
+  cnt_frames++;
+  in_frame = true;
+  line_loop = line_tx = line_rx = beat = 0;
+  line.clear();
+  chirp.assign(16 * 256, 0);
+}
+
+void mrs_model::abort_frame() {
+  Frame &frame = frames.back();
+  frame.aborted = true;
+  in_frame = false;
+  cnt_aborts++;
+  set_error(MRS_ERR_LINE);
+  irq_status |= 1u << MRS_IRQ_ABORT;
+  process(frame);
+}
+
+void mrs_model::stream_beat(uint64_t data, uint32_t user, bool last) {
+  const bool frame_start = (user >> 15) & 1;
+  if (!configured) {
+    cnt_discard++;
+    return;
+  }
+  if (in_frame && frame_start) abort_frame();
+  if (!in_frame) {
+    if (!frame_start) {
+      cnt_discard++;
+      return;
+    }
+    admit();
+  }
+
+  // Check the line markers and length
+  const Frame &frame = frames.back();
+  const uint32_t beats = (frame.cfg[MRS_CFG_N_SAMP] & 0x1FF) / 2;
+  const uint32_t rx = user & 0xF, tx = (user >> 4) & 0xF, loop = (user >> 8) & 0x7F;
+  const bool marker_ok = rx == line_rx && tx == line_tx && loop == line_loop;
+  const bool short_line = last && beat + 1 < beats;
+  const bool long_line = !last && beat + 1 == beats;
+  if (!marker_ok || short_line || long_line) {
+    cnt_discard++;
+    abort_frame();
+    return;
+  }
+
+  line.push_back(static_cast<uint32_t>(data));
+  line.push_back(static_cast<uint32_t>(data >> 32));
+  beat++;
+  if (beat == beats) line_done();
+}
+
+void mrs_model::line_done() {
+  Frame &frame = frames.back();
+  const uint32_t *cfg = frame.cfg;
+
+  // Condition and transform the line
+  uint32_t conditioned[MRS_N_SAMP_MAX];
+  uint32_t info[2] = {0, 0};
+  mrs_ingest_line(cfg, line.data(), conditioned, info);
+  if (info[0]) clip_flags |= 1u << line_rx;
+  cnt_interference += info[1];
+  const uint32_t events =
+      mrs_range_fft(cfg, table(frame, MRS_TBL_RANGE_WINDOW).data(), conditioned,
+                    chirp.data() + 256 * line_rx);
+  if (events) {
+    frame.range_sat = sat16(frame.range_sat + events);
+    cnt_range_sat += events;
+    set_error(MRS_ERR_RANGE_SAT);
+  }
+  cnt_lines++;
+  line.clear();
+  beat = 0;
+
+  // Write the chirp's range-cube units after its last receiver
+  if (line_rx == 15) {
+    const uint64_t rc_base = base(cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+    const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
+    for (uint32_t b = 0; b < n_range / 2; b++) {
+      uint32_t unit[32];
+      for (uint32_t x = 0; x < 16; x++)
+        for (uint32_t r = 0; r < 2; r++) unit[x * 2 + r] = chirp[256 * x + 2 * b + r];
+      const uint64_t addr = rc_base + ((uint64_t(b) * 12 + line_tx) * 128 + line_loop) * 128;
+      if (!write_burst(addr, reinterpret_cast<const uint8_t *>(unit), 128)) {
+        frame.cube_write_error = true;
+        set_error(MRS_ERR_CUBE_WRITE);
+      }
+    }
+  }
+
+  // Advance to the next line
+  if (++line_rx == 16) {
+    line_rx = 0;
+    if (++line_tx == (cfg[MRS_CFG_N_TX] & 0xF)) {
+      line_tx = 0;
+      if (++line_loop == (cfg[MRS_CFG_N_LOOP] & 0xFF)) {
+        in_frame = false;
+        process(frame);
+      }
+    }
+  }
+}
+
+// Ring
+
+void mrs_model::write_entry(const uint32_t *words, bool &failed) {
+  std::array<uint32_t, MRS_ENTRY_WORDS> entry;
+  std::copy(words, words + MRS_ENTRY_WORDS, entry.begin());
+  entries.push_back(entry);
+  const uint64_t addr = ring_base() + (entry_count & ((1ull << ring_size) - 1)) * 32;
+  entry_count++;
+  failed = !write_burst(addr, reinterpret_cast<const uint8_t *>(words), 32);
+  if (failed) {
+    cnt_ring_errors++;
+    set_error(MRS_ERR_RING_WRITE);
+  }
+}
+
+// Later stages of one frame
+
+void mrs_model::process(Frame &frame) {
+  const uint32_t *cfg = frame.cfg;
+  const uint32_t n_tx = cfg[MRS_CFG_N_TX] & 0xF;
+  const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
+  const uint32_t n_loop = cfg[MRS_CFG_N_LOOP] & 0xFF;
+  std::vector<uint64_t> list(MRS_DET_MAX);
+  uint32_t length = 0, total = 0, drops = 0;
+  const uint64_t dc_base = base(cfg, frame.slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+
+  if (!frame.aborted) {
+    // Doppler over every range bin and channel
+    const uint64_t rc_base = base(cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+    const uint32_t groups = (n_tx + 1) / 2;
+    std::vector<uint8_t> tile(16384);
+    std::vector<uint32_t> cube(size_t(n_range) * 128 * 32 * groups, 0);
+    for (uint32_t b = 0; b < n_range / 2; b++) {
+      for (uint32_t t = 0; t < n_tx; t++) {
+        const uint64_t tile_addr = rc_base + (uint64_t(b) * 12 + t) * 128 * 128;
+        if (!read_burst(tile_addr, tile.data(), tile.size())) {
+          std::fill(tile.begin(), tile.end(), 0);
+          frame.tile_read_error = true;
+          set_error(MRS_ERR_TILE_READ);
+        }
+        const uint32_t *samples = reinterpret_cast<const uint32_t *>(tile.data());
+        for (uint32_t r = 2 * b; r < 2 * b + 2; r++) {
+          for (uint32_t x = 0; x < 16; x++) {
+            uint32_t in[128], out[128];
+            for (uint32_t l = 0; l < 128; l++) in[l] = l < n_loop ? samples[l * 32 + x * 2 + (r & 1)] : 0;
+            const uint32_t events = mrs_doppler_fft(cfg, table(frame, MRS_TBL_DOPPLER_WINDOW).data(),
+                                                    table(frame, MRS_TBL_PHASE_STEP)[t], in, out);
+            if (events) {
+              frame.doppler_sat = sat16(frame.doppler_sat + events);
+              cnt_doppler_sat += events;
+              set_error(MRS_ERR_DOPPLER_SAT);
+            }
+            const uint32_t v = 16 * t + x;
+            for (uint32_t d = 0; d < 128; d++)
+              cube[(size_t(r) * 128 + d) * 32 * groups + v] = out[d];
+          }
+        }
+      }
+    }
+
+    // Write the Doppler cube and build the NCI map
+    std::vector<uint16_t> map(MRS_MAP_CELLS, 0);
+    for (uint32_t r = 0; r < n_range; r++) {
+      for (uint32_t d = 0; d < 128; d++) {
+        const uint32_t *cell = &cube[(size_t(r) * 128 + d) * 32 * groups];
+        for (uint32_t g = 0; g < groups; g++) {
+          const uint64_t addr = dc_base + ((uint64_t(r) * 128 + d) * 192 + 32 * g) * 4;
+          if (!write_burst(addr, reinterpret_cast<const uint8_t *>(cell + 32 * g), 128)) {
+            frame.cube_write_error = true;
+            set_error(MRS_ERR_CUBE_WRITE);
+          }
+        }
+        map[r * 128 + d] = static_cast<uint16_t>(mrs_nci_cell(cell, 16 * n_tx));
+      }
+    }
+
+    // Detection
+    length = mrs_cfar(cfg, map.data(), list.data(), &total, &drops);
+    if (drops) set_error(MRS_ERR_LIST_OVERFLOW);
+  }
+
+  // Angle stage and records
+  uint32_t failed_writes = 0, read_errors = 0;
+  bool capped_any = false;
+  const uint8_t frame_flags = static_cast<uint8_t>(
+      ((frame.range_sat || frame.doppler_sat) ? 1u << 4 : 0u) | (frame.tile_read_error ? 1u << 5 : 0u));
+  for (uint32_t seq = 0; seq < length; seq++) {
+    const uint64_t det = list[seq];
+    const uint32_t range = static_cast<uint32_t>(det >> 32) & 0xFF;
+    const uint32_t doppler = static_cast<uint32_t>(det >> 25) & 0x7F;
+    const uint32_t noise = static_cast<uint32_t>(det) & 0xFFFF;
+    uint32_t snapshot[MRS_N_CH];
+    const uint64_t snap_addr = dc_base + (uint64_t(range) * 128 + doppler) * 768;
+    const bool read_error = !read_burst(snap_addr, reinterpret_cast<uint8_t *>(snapshot), 768);
+    if (read_error) {
+      std::fill(snapshot, snapshot + MRS_N_CH, 0);
+      read_errors++;
+      cnt_snap_errors++;
+      set_error(MRS_ERR_SNAP_READ);
+    }
+    int32_t elem_i[MRS_N_ELEM], elem_q[MRS_N_ELEM];
+    mrs_snap_calibrate(table(frame, MRS_TBL_CHANNEL_MAP).data(),
+                       table(frame, MRS_TBL_CALIBRATION).data(), snapshot, elem_i, elem_q);
+    if (read_error) {
+      std::fill(elem_i, elem_i + MRS_N_ELEM, 0);
+      std::fill(elem_q, elem_q + MRS_N_ELEM, 0);
+    }
+    const uint64_t bf = mrs_bf(cfg, elem_i, elem_q, noise);
+    std::vector<int64_t> products(2 * MRS_N_STEER);
+    int64_t scalars[4];
+    const uint64_t dml1 = mrs_dml1(cfg, large[0].data(), elem_i, elem_q, noise, read_error, frame.requests,
+                                   products.data(), scalars);
+    const bool requested = (dml1 >> 1) & 1;
+    const bool capped = dml1 & 1;
+    capped_any |= capped;
+    uint64_t dml2 = 0;
+    if (requested) {
+      frame.requests++;
+      dml2 = mrs_dml2(cfg, large[1].data(), products.data(), scalars);
+    }
+    uint32_t words[MRS_ENTRY_WORDS];
+    mrs_pcw_record(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words);
+    bool failed;
+    write_entry(words, failed);
+    if (failed) failed_writes++;
+  }
+
+  // Summary
+  uint32_t summary_flags = 0;
+  if (frame.aborted) summary_flags |= 1;
+  if (frame.tile_read_error) summary_flags |= 2;
+  if (frame.cube_write_error) summary_flags |= 4;
+  if (frame.range_sat) summary_flags |= 8;
+  if (frame.doppler_sat) summary_flags |= 16;
+  if (drops) summary_flags |= 32;
+  if (capped_any) summary_flags |= 64;
+  if (read_errors) summary_flags |= 128;
+  uint32_t words[MRS_ENTRY_WORDS];
+  mrs_pcw_summary(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
+                  frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
+                  sat16(read_errors), words);
+  bool failed;
+  write_entry(words, failed);
+  cnt_frames_done++;
+  irq_status |= 1u << MRS_IRQ_FRAME_DONE;
+}
+
+// C interface
+
+extern "C" {
+
+mrs_model *mrs_model_new(void) { return new mrs_model(); }
+void mrs_model_free(mrs_model *model) { delete model; }
+void mrs_model_reset(mrs_model *model) { model->reset(); }
+
+int mrs_model_apb_write(mrs_model *model, uint32_t addr, uint32_t data, uint32_t strb) {
+  return model->apb_write(addr, data, strb);
+}
+
+int mrs_model_apb_read(mrs_model *model, uint32_t addr, uint32_t *data) {
+  return model->apb_read(addr, *data);
+}
+
+void mrs_model_stream_beat(mrs_model *model, uint64_t data, uint32_t user, uint32_t last) {
+  model->stream_beat(data, user, last != 0);
+}
+
+void mrs_model_frame_done(mrs_model *model, uint32_t frame) {
+  for (Frame &entry : model->frames)
+    if (entry.number == frame) entry.done = true;
+}
+
+void mrs_model_error_range(mrs_model *model, uint64_t lo, uint64_t hi, uint32_t kind) {
+  model->ranges.push_back({lo, hi, kind & 3});
+}
+
+void mrs_model_clear_error_ranges(mrs_model *model) {
+  auto &ranges = model->ranges;
+  ranges.erase(std::remove_if(ranges.begin(), ranges.end(),
+                              [](const Range &range) { return range.kind != 4; }),
+               ranges.end());
+}
+
+void mrs_model_protect_range(mrs_model *model, uint64_t lo, uint64_t hi) {
+  model->ranges.push_back({lo, hi, 4});
+}
+
+void mrs_model_mem_write(mrs_model *model, uint64_t addr, const uint8_t *data, uint64_t bytes) {
+  model->memory.write(addr, data, bytes);
+}
+
+void mrs_model_mem_read(mrs_model *model, uint64_t addr, uint8_t *data, uint64_t bytes) {
+  model->memory.read(addr, data, bytes);
+}
+
+uint32_t mrs_model_entry_count(const mrs_model *model) {
+  return static_cast<uint32_t>(model->entries.size());
+}
+
+int mrs_model_entry(const mrs_model *model, uint32_t index, uint32_t *words) {
+  if (index >= model->entries.size()) return 0;
+  std::copy(model->entries[index].begin(), model->entries[index].end(), words);
+  return 1;
+}
+
+uint32_t mrs_model_frame_count(const mrs_model *model) {
+  return static_cast<uint32_t>(model->frames.size());
+}
+
+uint32_t mrs_model_frame_requests(const mrs_model *model, uint32_t frame) {
+  for (const Frame &entry : model->frames)
+    if (entry.number == frame) return entry.requests;
+  return 0;
+}
+
+int mrs_model_frame_config(const mrs_model *model, uint32_t frame, uint32_t *cfg) {
+  for (const Frame &entry : model->frames) {
+    if (entry.number == frame) {
+      std::copy(entry.cfg, entry.cfg + MRS_CFG_WORDS, cfg);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+int mrs_model_armed(const mrs_model *model) { return model->armed ? 1 : 0; }
+
+uint32_t mrs_model_register(const mrs_model *model, uint32_t addr) {
+  uint32_t data = 0;
+  const_cast<mrs_model *>(model)->apb_read(addr, data);
+  return data;
+}
+
+}  // extern "C"

@@ -1,0 +1,262 @@
+/* Motueka-RSP reference model */
+
+#ifndef MRS_MODEL_H
+#define MRS_MODEL_H
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* Geometry */
+#define MRS_N_RX 16
+#define MRS_N_TX_MAX 12
+#define MRS_N_CH 192
+#define MRS_N_LOOP_MAX 128
+#define MRS_N_SAMP_MAX 256
+#define MRS_N_RANGE_MAX 256
+#define MRS_N_DOPPLER 128
+#define MRS_N_AZ 64
+#define MRS_N_EL 8
+#define MRS_N_ELEM 72
+#define MRS_N_STEER 256
+#define MRS_DET_MAX 4096
+#define MRS_MAP_CELLS (MRS_N_RANGE_MAX * MRS_N_DOPPLER)
+
+/* Memory layout */
+#define MRS_CUBE_BYTES 25165824u
+#define MRS_ENTRY_WORDS 8
+
+/* Control and status registers */
+#define MRS_REG_ID 0x000
+#define MRS_REG_CTRL 0x004
+#define MRS_REG_STATUS 0x008
+#define MRS_REG_IRQ_STATUS 0x00C
+#define MRS_REG_IRQ_ENABLE 0x010
+#define MRS_REG_ERR_STATUS 0x014
+#define MRS_REG_FRAME_NEXT 0x018
+#define MRS_REG_COAL_COUNT 0x01C
+#define MRS_REG_COAL_TIMEOUT 0x020
+#define MRS_REG_RING_BASE_LO 0x024
+#define MRS_REG_RING_BASE_HI 0x028
+#define MRS_REG_RING_SIZE 0x02C
+#define MRS_REG_RING_HEAD 0x030
+#define MRS_REG_RING_TAIL 0x034
+#define MRS_REG_TBL_SEL 0x038
+#define MRS_REG_TBL_INDEX 0x03C
+#define MRS_REG_TBL_DATA 0x040
+
+/* Counters */
+#define MRS_REG_CNT_FRAMES 0x080
+#define MRS_REG_CNT_ABORTS 0x084
+#define MRS_REG_CNT_STALL 0x088
+#define MRS_REG_CNT_DISCARD 0x08C
+#define MRS_REG_CNT_INTERFERENCE 0x090
+#define MRS_REG_CNT_LINES 0x094
+#define MRS_REG_CNT_RANGE_SAT 0x098
+#define MRS_REG_CNT_DOPPLER_SAT 0x09C
+#define MRS_REG_CNT_RING_ERRORS 0x0A0
+#define MRS_REG_CNT_SNAP_ERRORS 0x0A4
+#define MRS_REG_CNT_FRAMES_DONE 0x0A8
+#define MRS_REG_CLIP_FLAGS 0x0AC
+
+/* Pending configuration; word i of a configuration image is register 0x100 + 4 i */
+#define MRS_REG_CFG_BASE 0x100
+#define MRS_CFG_WORDS 24
+#define MRS_CFG_N_TX 0
+#define MRS_CFG_N_LOOP 1
+#define MRS_CFG_N_SAMP 2
+#define MRS_CFG_N_RANGE 3
+#define MRS_CFG_RECIP_NS 4
+#define MRS_CFG_RANGE_SHIFT 5
+#define MRS_CFG_DOPPLER_SHIFT 6
+#define MRS_CFG_TABLE_SET 7
+#define MRS_CFG_CFAR_CTRL 8
+#define MRS_CFG_CFAR_SCALE 9
+#define MRS_CFG_DML_TAU1 10
+#define MRS_CFG_DML_TAU_NOISE 11
+#define MRS_CFG_DML_TAU2 12
+#define MRS_CFG_DML_REQ_CAP 13
+#define MRS_CFG_INTF_CTRL 14
+#define MRS_CFG_INTF_THRESHOLD 15
+#define MRS_CFG_RC_BASE0_LO 16
+#define MRS_CFG_RC_BASE0_HI 17
+#define MRS_CFG_RC_BASE1_LO 18
+#define MRS_CFG_RC_BASE1_HI 19
+#define MRS_CFG_DC_BASE0_LO 20
+#define MRS_CFG_DC_BASE0_HI 21
+#define MRS_CFG_DC_BASE1_LO 22
+#define MRS_CFG_DC_BASE1_HI 23
+
+/* Tables */
+#define MRS_TBL_RANGE_WINDOW 0
+#define MRS_TBL_DOPPLER_WINDOW 1
+#define MRS_TBL_PHASE_STEP 2
+#define MRS_TBL_CHANNEL_MAP 3
+#define MRS_TBL_CALIBRATION 4
+#define MRS_TBL_DIRECTION 5
+#define MRS_TBL_PAIR 6
+#define MRS_TBL_COUNT 7
+
+/* Interrupt and error status bits */
+#define MRS_IRQ_RECORDS 0
+#define MRS_IRQ_FRAME_DONE 1
+#define MRS_IRQ_ABORT 2
+#define MRS_IRQ_ERROR 3
+#define MRS_IRQ_RING_FULL 4
+
+#define MRS_ERR_LINE 0
+#define MRS_ERR_TILE_READ 1
+#define MRS_ERR_CUBE_WRITE 2
+#define MRS_ERR_RING_WRITE 3
+#define MRS_ERR_SNAP_READ 4
+#define MRS_ERR_OWNER 5
+#define MRS_ERR_RANGE_SAT 6
+#define MRS_ERR_DOPPLER_SAT 7
+#define MRS_ERR_LIST_OVERFLOW 8
+
+/*
+ * Packed words. Each follows the bit layout of the package struct of the same
+ * name, so a DPI-C caller can pass the SystemVerilog value as it is.
+ *   mrs_det_t       range 39:32, doppler 31:25, snr 24:16, noise 15:0
+ *   mrs_bf_res_t    az_beam 25:20, el_beam 19:17, el_frac 16:9, beam_snr 8:0
+ *   mrs_dml1_res_t  index 18:11, frac 10:3, edge_hit 2, requested 1, capped 0
+ *   mrs_dml2_res_t  two 16, index_a 15:8, index_b 7:0
+ * A complex sample word holds I in bits 15:0 and Q in bits 31:16.
+ */
+
+/* Pack and unpack helpers */
+uint64_t mrs_det_pack(uint32_t range, uint32_t doppler, uint32_t snr, uint32_t noise);
+uint64_t mrs_bf_pack(uint32_t az_beam, uint32_t el_beam, int32_t el_frac, uint32_t beam_snr);
+uint64_t mrs_dml1_pack(uint32_t index, int32_t frac, uint32_t edge_hit, uint32_t requested,
+                       uint32_t capped);
+uint64_t mrs_dml2_pack(uint32_t two, uint32_t index_a, uint32_t index_b);
+
+/* Words of table id, given the configuration image where the size depends on it */
+uint32_t mrs_table_words(uint32_t id);
+
+/* NCI map format */
+uint32_t mrs_nci_encode(uint64_t power);
+uint64_t mrs_nci_decode(uint32_t entry);
+
+/*
+ * Per-unit functions. cfg is a configuration image (MRS_CFG_WORDS words) and
+ * table arguments hold the table words exactly as written to TBL_DATA. Each
+ * function returns what its unit passes on; counts of saturation and clip
+ * events come back through the info arguments where the unit has them.
+ */
+
+/* Condition one line of n_samp samples; info[0] clip flag, info[1] samples zeroed */
+void mrs_ingest_line(const uint32_t *cfg, const uint32_t *samples, uint32_t *out,
+                     uint32_t *info);
+
+/* Window and transform one conditioned line; out holds 256 bins, returns saturation events */
+uint32_t mrs_range_fft(const uint32_t *cfg, const uint32_t *window, const uint32_t *line,
+                       uint32_t *out);
+
+/* Doppler transform of one channel of one range bin: in holds n_loop samples in loop
+   order, out the 128 bins in FFT order after phase correction; returns saturation events */
+uint32_t mrs_doppler_fft(const uint32_t *cfg, const uint32_t *window, uint32_t phase_step,
+                         const uint32_t *in, uint32_t *out);
+
+/* NCI entry of one cell from the Doppler-cube samples of its count active channels */
+uint32_t mrs_nci_cell(const uint32_t *samples, uint32_t count);
+
+/* CFAR over an NCI map (entry r * 128 + d); fills list, returns its length */
+uint32_t mrs_cfar(const uint32_t *cfg, const uint16_t *map, uint64_t *list, uint32_t *total,
+                  uint32_t *drops);
+
+/* Calibrate a 192-channel snapshot into 72 elements (0 to 63 azimuth row, 64 to 71
+   elevation subarray) */
+void mrs_snap_calibrate(const uint32_t *channel_map, const uint32_t *calibration,
+                        const uint32_t *snapshot, int32_t *elem_i, int32_t *elem_q);
+
+/* Coarse beamformer; returns mrs_bf_res_t */
+uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
+                uint32_t noise);
+
+/*
+ * Single-target DML over the azimuth row (elements 0 to 63). requests is the
+ * number of two-target requests the frame has made before this detection. products receives r_s for
+ * s = 0 to 255 as I, Q pairs (512 values), and scalars the values that DML2 takes
+ * with them: [0] block exponent, [1] E', [2] P1, [3] argmax index. Returns
+ * mrs_dml1_res_t.
+ */
+uint64_t mrs_dml1(const uint32_t *cfg, const uint32_t *direction, const int32_t *row_i,
+                  const int32_t *row_q, uint32_t noise, uint32_t read_error, uint32_t requests,
+                  int64_t *products, int64_t *scalars);
+
+/* Two-target DML over the products of one request; returns mrs_dml2_res_t */
+uint64_t mrs_dml2(const uint32_t *cfg, const uint32_t *pair, const int64_t *products,
+                  const int64_t *scalars);
+
+/* Ring record of one detection; frame_flags holds record flag bits 4 and 5 */
+void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
+                    uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words);
+
+/* Frame summary; flags as the summary's flag field */
+void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                     uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                     uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                     uint32_t *words);
+
+/*
+ * Block model. Calls follow the order of events at the ports: an APB access when
+ * it completes, a stream beat when it is accepted. An access that completes in
+ * the cycle of a frame admission is judged on the state before the admission,
+ * so pass it ahead of the beat. The exception is a commit that finds the set
+ * not armed, which goes after the beat because it arms the set for the
+ * following admission.
+ */
+typedef struct mrs_model mrs_model;
+
+mrs_model *mrs_model_new(void);
+void mrs_model_free(mrs_model *model);
+
+/* rst_n or axi_rst_n; memory contents and error ranges are kept */
+void mrs_model_reset(mrs_model *model);
+
+/* APB access; returns the PSLVERR the block must give */
+int mrs_model_apb_write(mrs_model *model, uint32_t addr, uint32_t data, uint32_t strb);
+int mrs_model_apb_read(mrs_model *model, uint32_t addr, uint32_t *data);
+
+/* Accepted stream beat */
+void mrs_model_stream_beat(mrs_model *model, uint64_t data, uint32_t user, uint32_t last);
+
+/* Summary response of frame returned, so its table set is released */
+void mrs_model_frame_done(mrs_model *model, uint32_t frame);
+
+/* Memory answers accesses in [lo, hi) with an error; kind 1 reads, 2 writes, 3 both */
+void mrs_model_error_range(mrs_model *model, uint64_t lo, uint64_t hi, uint32_t kind);
+void mrs_model_clear_error_ranges(mrs_model *model);
+
+/* Memory drops writes to [lo, hi) while answering OKAY (preloaded regions) */
+void mrs_model_protect_range(mrs_model *model, uint64_t lo, uint64_t hi);
+
+/* Model memory image */
+void mrs_model_mem_write(mrs_model *model, uint64_t addr, const uint8_t *data, uint64_t bytes);
+void mrs_model_mem_read(mrs_model *model, uint64_t addr, uint8_t *data, uint64_t bytes);
+
+/* Ring entries in write order since the last reset */
+uint32_t mrs_model_entry_count(const mrs_model *model);
+int mrs_model_entry(const mrs_model *model, uint32_t index, uint32_t *words);
+
+/* Frames admitted since the last reset, and two-target requests of a frame */
+uint32_t mrs_model_frame_count(const mrs_model *model);
+uint32_t mrs_model_frame_requests(const mrs_model *model, uint32_t frame);
+
+/* Context of an admitted frame; returns 0 when the frame is unknown */
+int mrs_model_frame_config(const mrs_model *model, uint32_t frame, uint32_t *cfg);
+
+/* Whether the model holds the pending set armed */
+int mrs_model_armed(const mrs_model *model);
+
+/* Counter or status register as the model predicts it, at a quiet point */
+uint32_t mrs_model_register(const mrs_model *model, uint32_t addr);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

@@ -1,0 +1,363 @@
+#!/usr/bin/env python3
+"""Scene generator for the Motueka-RSP testbench"""
+
+import argparse
+import json
+import os
+import struct
+import sys
+
+import numpy as np
+
+N_RX = 16
+N_TX_MAX = 12
+N_CH = 192
+N_AZ = 64
+N_EL = 8
+N_STEER = 256
+
+CFG_OFFSETS = {
+    "n_tx": 0x100, "n_loop": 0x104, "n_samp": 0x108, "n_range": 0x10C,
+    "recip_ns": 0x110, "range_shift": 0x114, "doppler_shift": 0x118,
+    "table_set": 0x11C, "cfar_ctrl": 0x120, "cfar_scale": 0x124,
+    "dml_tau1": 0x128, "dml_tau_noise": 0x12C, "dml_tau2": 0x130,
+    "dml_req_cap": 0x134, "intf_ctrl": 0x138, "intf_threshold": 0x13C,
+    "rc_base0_lo": 0x140, "rc_base0_hi": 0x144, "rc_base1_lo": 0x148,
+    "rc_base1_hi": 0x14C, "dc_base0_lo": 0x150, "dc_base0_hi": 0x154,
+    "dc_base1_lo": 0x158, "dc_base1_hi": 0x15C,
+}
+
+CFG_DEFAULTS = {
+    "n_tx": 4, "n_loop": 16, "n_samp": 32, "n_range": 16,
+    "range_shift": 0xFE, "doppler_shift": 0x3F, "table_set": 0,
+    "cfar_ctrl": 0x12084110, "cfar_scale": 0x0A00,
+    "dml_req_cap": 2048, "intf_ctrl": 0, "intf_threshold": 0xFFFFFFFF,
+    "rc_base0_lo": 0x10000000, "rc_base0_hi": 0, "rc_base1_lo": 0x12000000,
+    "rc_base1_hi": 0, "dc_base0_lo": 0x14000000, "dc_base0_hi": 0,
+    "dc_base1_lo": 0x16000000, "dc_base1_hi": 0,
+}
+
+
+def number(value):
+    return int(value, 0) if isinstance(value, str) else int(value)
+
+
+# Array and calibration
+
+class Array:
+    """Virtual array of 12 x 16 channels with per-channel gain errors"""
+
+    def __init__(self, seed, position_error=0.04, phase_error=0.1, gain_error=0.15):
+        rng = np.random.default_rng(seed)
+        self.az = np.zeros(N_CH)
+        self.el = np.zeros(N_CH)
+        self.phase = np.zeros(N_CH)
+        for t in range(N_TX_MAX):
+            for x in range(N_RX):
+                v = 16 * t + x
+                if t < 4:
+                    self.az[v] = x + 16 * t
+                else:
+                    self.az[v] = x
+                    self.el[v] = t - 3
+        self.az[:N_AZ] += rng.normal(0, position_error, N_AZ)
+        self.phase[:N_AZ] = rng.normal(0, phase_error, N_AZ)
+        self.gain = (1 + rng.uniform(-gain_error, gain_error, N_CH)) * \
+            np.exp(1j * rng.uniform(-np.pi, np.pi, N_CH))
+        self.steer_u = (np.arange(N_STEER) - 127.5) / 144.0
+
+    def channel_map(self, n_tx):
+        words = []
+        for m in range(N_AZ):
+            words.append(m if m < 16 * n_tx else 255)
+        for k in range(N_EL):
+            if n_tx >= 12:
+                words.append(16 * (4 + k))
+            else:
+                words.append(min(2 * k, 16 * n_tx - 1))
+        return words
+
+    def calibration(self):
+        inverse = 1 / self.gain
+        c_i = np.clip(np.round(inverse.real * 16384), -32768, 32767).astype(np.int64)
+        c_q = np.clip(np.round(inverse.imag * 16384), -32768, 32767).astype(np.int64)
+        return [int((i & 0xFFFF) | ((q & 0xFFFF) << 16)) for i, q in zip(c_i, c_q)]
+
+    def steering_at(self, u):
+        """Calibrated azimuth steering vector a(u) of the row"""
+        return np.exp(1j * (np.pi * np.outer(np.atleast_1d(u), self.az[:N_AZ]) +
+                            self.phase[:N_AZ]))
+
+    def steering(self):
+        """Steering grid a_s, 256 x 64"""
+        return self.steering_at(self.steer_u)
+
+    def response(self, u, w):
+        return self.gain * np.exp(1j * (np.pi * (self.az * u + self.el * w) + self.phase))
+
+
+# Tables
+
+def window_words(kind, size, length=None):
+    """Window over the first length samples of a table of size words"""
+    length = size if length is None else length
+    n = np.arange(size)
+    if kind == "hann":
+        w = 0.5 - 0.5 * np.cos(2 * np.pi * (n + 0.5) / length)
+    elif kind == "rect":
+        w = np.ones(size)
+    else:
+        raise ValueError(kind)
+    w = np.where(n < length, w, 0)
+    return [int(v) for v in np.clip(np.round(w * 65536), 0, 65535)]
+
+
+def phase_words(n_tx):
+    return [int(np.floor(2**24 * t / (n_tx * 128) + 0.5)) & 0xFFFFFF if t < n_tx else 0
+            for t in range(N_TX_MAX)]
+
+
+def small_tables(array, spec):
+    n_tx = number(spec.get("n_tx", 4))
+    return {
+        0: window_words(spec.get("range_window", "hann"), 256, number(spec.get("n_samp", 256))),
+        1: window_words(spec.get("doppler_window", "hann"), 128, number(spec.get("n_loop", 128))),
+        2: phase_words(n_tx),
+        3: array.channel_map(n_tx),
+        4: array.calibration(),
+    }
+
+
+def large_tables(array, spec):
+    import mrs_dml_tables
+    return mrs_dml_tables.build(array.steering(), spec)
+
+
+# Stream
+
+def random_targets(spec, rng):
+    """Targets drawn from ranges given in the case, pairs 1.2 beamwidths apart by default"""
+    if not spec:
+        return []
+    targets = []
+    spread = float(spec.get("separation", 1.2)) * 4.5
+    for _ in range(spec["count"]):
+        target = {
+            "range": float(rng.uniform(*spec.get("range", [2, 30]))),
+            "doppler": float(rng.uniform(*spec.get("doppler", [-60, 60]))),
+            "az": float(rng.uniform(*spec.get("az", [20, 235]))),
+            "amp": float(rng.uniform(*spec.get("amp", [0.02, 0.05]))),
+            "phase": float(rng.uniform(0, 2 * np.pi)),
+        }
+        if rng.uniform() < spec.get("pairs", 0):
+            second = dict(target)
+            second["az"] = target["az"] + spread
+            second["phase"] = float(rng.uniform(0, 2 * np.pi))
+            targets.append(second)
+        targets.append(target)
+    return targets
+
+
+def frame_samples(array, cfg, frame, rng):
+    """Complex samples of one frame, shape (loops, slots, receivers, samples)"""
+    n_tx, n_loop, n_samp = cfg["n_tx"], cfg["n_loop"], cfg["n_samp"]
+    loops = np.arange(n_loop)[:, None, None, None]
+    slots = np.arange(n_tx)[None, :, None, None]
+    rx = np.arange(N_RX)[None, None, :, None]
+    n = np.arange(n_samp)[None, None, None, :]
+    data = np.zeros((n_loop, n_tx, N_RX, n_samp), complex)
+    for target in frame.get("targets", []) + random_targets(frame.get("random_targets"), rng):
+        amp = float(target.get("amp", 0.1)) * 32767
+        rbin = float(target["range"])
+        dbin = float(target.get("doppler", 0))
+        u = (float(target.get("az", 127.5)) - 127.5) / 144.0
+        w = float(target.get("el", 0))
+        phase0 = float(target.get("phase", 0))
+        resp = array.response(u, w).reshape(N_TX_MAX, N_RX)[:n_tx]
+        chirp = loops * n_tx + slots
+        data += amp * np.exp(1j * (2 * np.pi * rbin * n / 256 +
+                                   2 * np.pi * dbin * chirp / (128 * n_tx) + phase0)) * \
+            resp[None, :, :, None]
+    sigma = float(frame.get("noise", 0))
+    if sigma:
+        data += sigma * (rng.standard_normal(data.shape) + 1j * rng.standard_normal(data.shape))
+    for burst in frame.get("interference", []):
+        loop, slot = burst["loop"], burst["slot"]
+        receivers = burst.get("rx", list(range(N_RX)))
+        start, length = burst["start"], burst["length"]
+        amp = float(burst.get("amp", 0.9)) * 32767
+        k = np.arange(length)
+        data[loop, slot, receivers, start:start + length] += \
+            amp * np.exp(1j * np.pi * 0.37 * k * k / length)
+    offset = frame.get("dc", 0)
+    data += offset
+    return pack_words(data)
+
+
+def frame_beats(cfg, words, defect=None):
+    """Beats (data, user, last) in stream order, with an optional line defect"""
+    n_tx, n_loop, n_samp = cfg["n_tx"], cfg["n_loop"], cfg["n_samp"]
+    beats = []
+    line_index = 0
+    for loop in range(n_loop):
+        for slot in range(n_tx):
+            for rx in range(N_RX):
+                line = words[loop, slot, rx]
+                user = rx | (slot << 4) | (loop << 8)
+                count = n_samp // 2
+                line_beats = []
+                for b in range(count):
+                    data = int(line[2 * b]) | (int(line[2 * b + 1]) << 32)
+                    line_beats.append([data, user, int(b == count - 1)])
+                if defect and defect.get("line") == line_index:
+                    kind = defect["kind"]
+                    if kind == "short_line":
+                        line_beats = line_beats[:max(1, count // 2)]
+                        line_beats[-1][2] = 1
+                    elif kind == "long_line":
+                        line_beats[-1][2] = 0
+                        line_beats.append([0, user, 1])
+                    elif kind == "bad_marker":
+                        line_beats[0][1] = user ^ 0x1
+                    elif kind == "missing_start":
+                        pass
+                beats.extend(line_beats)
+                line_index += 1
+    if beats and not (defect and defect.get("kind") == "missing_start"):
+        beats[0][1] |= 0x8000
+    if defect and defect.get("kind") == "truncate":
+        beats = beats[:defect["beats"]]
+    return beats
+
+
+def write_beats(path, beats):
+    with open(path, "wb") as handle:
+        for data, user, last in beats:
+            handle.write(struct.pack("<QHB5x", data, user, last))
+
+
+def write_words(handle, table_id, words):
+    handle.write("table %d %d\n" % (table_id, len(words)))
+    for k in range(0, len(words), 8):
+        handle.write(" ".join("%08x" % (w & 0xFFFFFFFF) for w in words[k:k + 8]) + "\n")
+
+
+def range_cube(array, cfg, spec, rng):
+    """Range-cube image of slot 0 with a grid of point targets, as the cube layout holds it"""
+    n_tx, n_loop, n_range = cfg["n_tx"], cfg["n_loop"], cfg["n_range"]
+    range_step = spec.get("range_step", 2)
+    doppler_step = spec.get("doppler_step", 4)
+    amp = float(spec.get("amp", 2000))
+    amp_spread = float(spec.get("amp_spread", 1))
+    sigma = float(spec.get("noise", 20))
+    spread = float(spec.get("separation", 1.2)) * 4.5
+    cells = [(r, d) for r in range(0, n_range, range_step) for d in range(0, 128, doppler_step)]
+    pairs = set(rng.choice(len(cells), size=min(spec.get("pairs", 0), len(cells)),
+                           replace=False).tolist())
+    channels = np.arange(16 * n_tx)
+    slot = channels // 16
+    loops = np.arange(128)
+    cube = np.zeros((128, 12, 128, 16, 2), np.uint32)
+    by_range = {}
+    for index, (r, d) in enumerate(cells):
+        by_range.setdefault(r, []).append((index, d))
+    for r in range(n_range):
+        values = sigma * (rng.standard_normal((128, 16 * n_tx)) +
+                          1j * rng.standard_normal((128, 16 * n_tx)))
+        for index, d in by_range.get(r, []):
+            signed = d if d < 64 else d - 128
+            centre = rng.uniform(24, 231)
+            azimuths = [centre - spread / 2, centre + spread / 2] if index in pairs else [centre]
+            for az in azimuths:
+                u = (az - 127.5) / 144.0
+                resp = array.response(u, rng.uniform(-0.3, 0.3))[:16 * n_tx]
+                tdm = np.exp(2j * np.pi * signed * slot / (128 * n_tx))
+                doppler = np.exp(2j * np.pi * d * loops / 128)
+                phase = np.exp(2j * np.pi * rng.uniform()) * rng.uniform(1, amp_spread)
+                values += amp * phase * np.outer(doppler, resp * tdm)
+        values[n_loop:] = 0
+        words = pack_words(values).reshape(128, n_tx, 16)
+        cube[r // 2, :n_tx, :, :, r % 2] = words.transpose(1, 0, 2)
+    return cube, len(cells), len(pairs)
+
+
+def pack_words(values):
+    i = np.clip(np.round(values.real), -32768, 32767).astype(np.int64)
+    q = np.clip(np.round(values.imag), -32768, 32767).astype(np.int64)
+    return ((i & 0xFFFF) | ((q & 0xFFFF) << 16)).astype(np.uint32)
+
+
+# Scene
+
+def config_words(spec):
+    cfg = dict(CFG_DEFAULTS)
+    for key, value in spec.items():
+        if key in CFG_OFFSETS:
+            cfg[key] = number(value)
+    if "recip_ns" not in spec:
+        cfg["recip_ns"] = int(round(65536 / cfg["n_samp"])) & 0xFFFF
+    cfg.setdefault("dml_tau1", 0)
+    return cfg
+
+
+def generate(case, out_dir):
+    os.makedirs(out_dir, exist_ok=True)
+    seed = number(case.get("seed", 1))
+    rng = np.random.default_rng(seed)
+    array = Array(number(case.get("array_seed", 7)))
+
+    import mrs_dml_tables
+    defaults = mrs_dml_tables.defaults()
+    configs = []
+    for spec in case["configs"]:
+        merged = dict(defaults)
+        merged.update(spec)
+        configs.append(config_words(merged))
+
+    # Configurations and tables
+    with open(os.path.join(out_dir, "config.txt"), "w") as handle:
+        for index, cfg in enumerate(configs):
+            handle.write("config %d\n" % index)
+            for key, offset in CFG_OFFSETS.items():
+                handle.write("%03x %08x\n" % (offset, cfg[key] & 0xFFFFFFFF))
+    with open(os.path.join(out_dir, "tables.txt"), "w") as handle:
+        for index, spec in enumerate(case.get("table_sets", [{}])):
+            handle.write("set %d\n" % index)
+            for table_id, words in small_tables(array, spec).items():
+                write_words(handle, table_id, words)
+        handle.write("large\n")
+        for table_id, words in large_tables(array, case.get("dml", {})).items():
+            write_words(handle, table_id, words)
+
+    # Frames
+    with open(os.path.join(out_dir, "scene.txt"), "w") as handle:
+        for index, frame in enumerate(case["frames"]):
+            cfg = configs[frame.get("config", 0)]
+            if frame.get("silent"):
+                words = np.zeros((cfg["n_loop"], cfg["n_tx"], N_RX, cfg["n_samp"]), np.uint32)
+            else:
+                words = frame_samples(array, cfg, frame, rng)
+            beats = frame_beats(cfg, words, frame.get("defect"))
+            name = "frame%03d.bin" % index
+            write_beats(os.path.join(out_dir, name), beats)
+            handle.write("frame %d %d %s %d\n" % (index, frame.get("config", 0), name, len(beats)))
+    if "range_cube" in case:
+        cube, cells, pairs = range_cube(array, configs[0], case["range_cube"], rng)
+        cube.tofile(os.path.join(out_dir, "range_cube.bin"))
+        print("scene: range cube with %d target cells, %d of them pairs" % (cells, pairs))
+    print("scene: %s, %d frames" % (out_dir, len(case["frames"])))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("case", help="case file (JSON)")
+    parser.add_argument("out", help="output folder")
+    args = parser.parse_args()
+    sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+    with open(args.case) as handle:
+        case = json.load(handle)
+    generate(case, args.out)
+
+
+if __name__ == "__main__":
+    main()

@@ -1,0 +1,517 @@
+// Motueka-RSP top-level tests
+
+#include <algorithm>
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "mrs_tb.h"
+
+using mrs_tb::Beat;
+using mrs_tb::Scene;
+using mrs_tb::Settings;
+using mrs_tb::Testbench;
+
+namespace {
+
+const uint64_t kRingBase = 0x20000000;
+uint32_t reset_cases = 5;
+const uint32_t kStatusModelMask = 0x183;
+
+std::string plusarg(int argc, char **argv, const std::string &name, const std::string &fallback) {
+  const std::string prefix = "+" + name + "=";
+  for (int k = 1; k < argc; k++)
+    if (std::strncmp(argv[k], prefix.c_str(), prefix.size()) == 0) return argv[k] + prefix.size();
+  return fallback;
+}
+
+void check(Testbench &tb, bool condition, const std::string &message) {
+  if (condition)
+    std::printf("  ok: %s\n", message.c_str());
+  else
+    tb.fail(message);
+}
+
+// Bring-up steps
+
+void load_small_tables(Testbench &tb, const Scene &scene, uint32_t scene_set, uint32_t set) {
+  for (const auto &table : scene.sets.at(scene_set)) tb.write_table(table.first, set, table.second, 0);
+}
+
+void load_large_tables(Testbench &tb, const Scene &scene) {
+  tb.apb_write(MRS_REG_CTRL, 2, 0);
+  tb.run_until([&] { return !(tb.apb_read(MRS_REG_STATUS) & (1u << 5)); }, 2000000,
+               "angle stage idle");
+  for (const auto &table : scene.large) tb.write_table(table.first, 0, table.second, 0);
+  tb.apb_write(MRS_REG_CTRL, 0, 0);
+}
+
+void bring_up(Testbench &tb, const Scene &scene, uint32_t ring_log, uint32_t config = 0,
+              bool commit = true, bool large = true) {
+  std::printf("bring-up: ring of %u entries, configuration %u\n", 1u << ring_log, config);
+  tb.setup_ring(kRingBase, ring_log);
+  tb.apb_write(MRS_REG_IRQ_ENABLE, 0x1F, 0);
+  tb.apb_write(MRS_REG_COAL_COUNT, 8, 0);
+  tb.apb_write(MRS_REG_COAL_TIMEOUT, 4000, 0);
+  for (uint32_t set = 0; set < scene.sets.size() && set < 2; set++)
+    load_small_tables(tb, scene, set, set);
+  if (large) load_large_tables(tb, scene);
+  tb.write_config(scene.configs.at(config));
+  if (commit) tb.commit(0);
+}
+
+void stream_frame(Testbench &tb, const Scene &scene, uint32_t index) {
+  tb.queue_beats(scene.frames.at(index).beats);
+}
+
+bool wait_frames(Testbench &tb, uint32_t count, uint64_t limit) {
+  return tb.run_until([&] { return tb.frames_done() >= count; }, limit, "frame summaries");
+}
+
+// Let the consumer take every entry the model expects
+void drain_ring(Testbench &tb, uint64_t limit = 2000000) {
+  tb.run_until([&] { return tb.stream_idle() && tb.ring_idle(); }, limit, "ring drained");
+  tb.consume();
+}
+
+void quiet_checks(Testbench &tb) {
+  std::printf("registers at a quiet point\n");
+  tb.check_registers_against_model(
+      {MRS_REG_CNT_FRAMES, MRS_REG_CNT_ABORTS, MRS_REG_CNT_DISCARD, MRS_REG_CNT_INTERFERENCE,
+       MRS_REG_CNT_LINES, MRS_REG_CNT_RANGE_SAT, MRS_REG_CNT_DOPPLER_SAT,
+       MRS_REG_CNT_RING_ERRORS, MRS_REG_CNT_SNAP_ERRORS, MRS_REG_CNT_FRAMES_DONE,
+       MRS_REG_CLIP_FLAGS, MRS_REG_ERR_STATUS, MRS_REG_FRAME_NEXT, MRS_REG_RING_HEAD});
+  const uint32_t status = tb.apb_read(MRS_REG_STATUS, 0);
+  const uint32_t expected = mrs_model_register(tb.model(), MRS_REG_STATUS);
+  check(tb, (status & kStatusModelMask) == (expected & kStatusModelMask) && !(status & 0x3C),
+        "STATUS 0x" + std::to_string(status) + " idle and as the model");
+  const uint32_t irq = tb.apb_read(MRS_REG_IRQ_STATUS, 0);
+  const uint32_t model_irq = mrs_model_register(tb.model(), MRS_REG_IRQ_STATUS);
+  check(tb, (irq & 0xE) == (model_irq & 0xE),
+        "IRQ_STATUS frame-done, abort and error bits " + std::to_string(irq & 0xE) +
+            ", model " + std::to_string(model_irq & 0xE));
+}
+
+void ring_totals(Testbench &tb) {
+  const uint32_t entries = mrs_model_entry_count(tb.model());
+  check(tb, tb.entries_consumed() == entries,
+        std::to_string(tb.entries_consumed()) + " of " + std::to_string(entries) +
+            " ring entries consumed");
+  std::printf("  %u records matched the model bit for bit\n", tb.records_checked());
+}
+
+// Tests
+
+// Samples to point cloud over four frames from one configuration
+void test_frames(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 10);
+  for (uint32_t k = 0; k < scene.frames.size(); k++) stream_frame(tb, scene, k);
+  wait_frames(tb, static_cast<uint32_t>(scene.frames.size()), 20000000);
+  drain_ring(tb);
+  ring_totals(tb);
+  check(tb, tb.records_checked() > 0, "records were produced");
+  quiet_checks(tb);
+
+  // Interrupt status clears by writing one
+  tb.apb_write(MRS_REG_IRQ_STATUS, 0x1F, 0);
+  tb.apb_write(MRS_REG_ERR_STATUS, 0x1FF, 0);
+  tb.run(4);
+  check(tb, tb.apb_read(MRS_REG_IRQ_STATUS, 0) == 0 && !tb.irq(), "IRQ_STATUS cleared, irq low");
+}
+
+// Register reset values, unmapped and read-only addresses, byte strobes
+void register_checks(Testbench &tb) {
+  std::printf("registers after reset\n");
+  std::vector<uint32_t> addrs = {MRS_REG_ID,          MRS_REG_CTRL,         MRS_REG_IRQ_STATUS,
+                                 MRS_REG_IRQ_ENABLE,  MRS_REG_ERR_STATUS,   MRS_REG_FRAME_NEXT,
+                                 MRS_REG_COAL_COUNT,  MRS_REG_COAL_TIMEOUT, MRS_REG_RING_BASE_LO,
+                                 MRS_REG_RING_BASE_HI, MRS_REG_RING_SIZE,   MRS_REG_RING_HEAD,
+                                 MRS_REG_RING_TAIL,   MRS_REG_TBL_SEL,      MRS_REG_TBL_INDEX,
+                                 MRS_REG_TBL_DATA,    MRS_REG_CNT_FRAMES,   MRS_REG_CLIP_FLAGS};
+  for (uint32_t k = 0; k < MRS_CFG_WORDS; k++) addrs.push_back(MRS_REG_CFG_BASE + 4 * k);
+  tb.check_registers_against_model(addrs);
+  check(tb, (tb.apb_read(MRS_REG_STATUS, 0) & 0xFFFFFE7F) == 0, "STATUS idle after reset");
+
+  // Unmapped and read-only addresses give PSLVERR and change nothing
+  for (uint32_t addr : {0x044u, 0x0B0u, 0x160u, 0x200u, 0xFFFCu}) {
+    tb.apb_read(addr, 1);
+    tb.apb_write(addr, 0xFFFFFFFF, 1);
+  }
+  tb.apb_write(MRS_REG_ID, 0, 1);
+  tb.apb_write(MRS_REG_RING_HEAD, 5, 1);
+  tb.apb_write(MRS_REG_CNT_LINES, 5, 1);
+
+  // Byte strobes and unused bits
+  tb.apb_write(MRS_REG_CFG_BASE + 4 * MRS_CFG_CFAR_SCALE, 0xFFFF1234, 0, 0x1);
+  tb.apb_write(MRS_REG_COAL_TIMEOUT, 0xFFFFFFFF, 0, 0x6);
+  tb.apb_write(MRS_REG_RING_SIZE, 17, 1);
+  tb.apb_write(MRS_REG_RING_SIZE, 3, 1);
+  tb.check_registers_against_model({MRS_REG_CFG_BASE + 4 * MRS_CFG_CFAR_SCALE,
+                                    MRS_REG_COAL_TIMEOUT, MRS_REG_RING_SIZE, MRS_REG_ID});
+  tb.apb_write(MRS_REG_CFG_BASE + 4 * MRS_CFG_CFAR_SCALE, 0x0A00, 0);
+
+  // Table index past the last word, a missing table, and the auto-increment
+  tb.apb_write(MRS_REG_TBL_SEL, MRS_TBL_PHASE_STEP, 0);
+  tb.apb_write(MRS_REG_TBL_INDEX, 10, 0);
+  tb.apb_write(MRS_REG_TBL_DATA, 0x123, 0);
+  tb.apb_write(MRS_REG_TBL_DATA, 0x456, 0);
+  tb.apb_write(MRS_REG_TBL_DATA, 0x789, 1);
+  tb.apb_write(MRS_REG_TBL_SEL, 7, 0);
+  tb.apb_write(MRS_REG_TBL_INDEX, 0, 0);
+  tb.apb_write(MRS_REG_TBL_DATA, 0, 1);
+  tb.check_registers_against_model({MRS_REG_TBL_SEL, MRS_REG_TBL_INDEX, MRS_REG_TBL_DATA});
+}
+
+// Geometry change with a table-set switch at an odd frame, and refused writes
+void test_geometry(Testbench &tb, const Scene &scene) {
+  register_checks(tb);
+  bring_up(tb, scene, 10);
+
+  // Pending-set writes while armed are refused and change nothing
+  std::printf("pending set while armed\n");
+  const uint32_t n_loop = tb.apb_read(MRS_REG_CFG_BASE + 4, 0);
+  tb.apb_write(MRS_REG_CFG_BASE + 4, n_loop + 1, 1);
+  check(tb, tb.apb_read(MRS_REG_CFG_BASE + 4, 0) == n_loop, "N_LOOP unchanged while armed");
+  tb.commit(0);
+  tb.apb_write(MRS_REG_RING_SIZE, 5, 1);
+  tb.apb_write(MRS_REG_RING_BASE_LO, 0x1000, 1);
+
+  // Frames 0 to 2 on set 0, then the second configuration names set 1
+  for (uint32_t k = 0; k < 3; k++) stream_frame(tb, scene, k);
+  tb.run_until([&] { return mrs_model_frame_count(tb.model()) >= 1; }, 5000000, "frame 0 admitted");
+  std::printf("table set 0 in use\n");
+  const uint32_t status = tb.apb_read(MRS_REG_STATUS, 0);
+  check(tb, status & (1u << 7), "SET0_IN_USE while frame 0 runs");
+  tb.write_table(MRS_TBL_RANGE_WINDOW, 0, std::vector<uint32_t>(1, 0x1234), 1);
+  tb.write_table(MRS_TBL_CALIBRATION, 0, std::vector<uint32_t>(1, 0x1234), 1);
+  std::printf("large table without the hold\n");
+  tb.write_table(MRS_TBL_DIRECTION, 0, std::vector<uint32_t>(2, 0), 1);
+  tb.write_table(MRS_TBL_PAIR, 0, std::vector<uint32_t>(2, 0), 1);
+
+  // Arm the new geometry once frame 2 is admitted, so frame 3 takes it
+  tb.run_until([&] { return mrs_model_frame_count(tb.model()) >= 3; }, 20000000, "frame 2 admitted");
+  tb.write_config(scene.configs.at(1));
+  tb.commit(0);
+  for (uint32_t k = 3; k < scene.frames.size(); k++) stream_frame(tb, scene, k);
+
+  // Coalescing: no RECORDS event below the count without a timeout, then one by
+  // the timeout
+  wait_frames(tb, 3, 40000000);
+  tb.apb_write(MRS_REG_COAL_COUNT, 1000, 0);
+  tb.apb_write(MRS_REG_COAL_TIMEOUT, 0, 0);
+  tb.apb_write(MRS_REG_IRQ_STATUS, 1u << MRS_IRQ_RECORDS, 0);
+  wait_frames(tb, 4, 40000000);
+  tb.run(200);
+  check(tb, !(tb.apb_read(MRS_REG_IRQ_STATUS, 0) & (1u << MRS_IRQ_RECORDS)),
+        "no RECORDS event for a frame below COAL_COUNT without a timeout");
+  tb.apb_write(MRS_REG_COAL_TIMEOUT, 100, 0);
+  wait_frames(tb, static_cast<uint32_t>(scene.frames.size()), 40000000);
+  check(tb, tb.apb_read(MRS_REG_IRQ_STATUS, 0) & (1u << MRS_IRQ_RECORDS),
+        "RECORDS event from COAL_TIMEOUT");
+  drain_ring(tb);
+
+  // A commit of a bad geometry is refused once the block is idle again
+  std::printf("bad geometry commit\n");
+  tb.apb_write(MRS_REG_CFG_BASE + 8, 3, 0);
+  tb.commit(1);
+  check(tb, !(tb.apb_read(MRS_REG_STATUS, 0) & 2), "odd N_SAMP not armed");
+  ring_totals(tb);
+  quiet_checks(tb);
+}
+
+// Aborted frames between good ones
+void test_aborts(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 10);
+  for (uint32_t k = 0; k < scene.frames.size(); k++) stream_frame(tb, scene, k);
+  tb.run_until([&] { return tb.stream_idle(); }, 40000000, "stream sent");
+  const uint32_t frames = mrs_model_frame_count(tb.model());
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+  ring_totals(tb);
+  check(tb, mrs_model_register(tb.model(), MRS_REG_CNT_ABORTS) >= 3, "model saw the aborts");
+  quiet_checks(tb);
+}
+
+// Memory errors on every client
+void test_errors(Testbench &tb, const Scene &scene) {
+  uint32_t cfg[MRS_CFG_WORDS] = {};
+  for (const auto &entry : scene.configs.at(0)) cfg[(entry.first - MRS_REG_CFG_BASE) / 4] = entry.second;
+  auto base = [&](int lo) { return (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u); };
+  const uint64_t rc0 = base(MRS_CFG_RC_BASE0_LO), rc1 = base(MRS_CFG_RC_BASE1_LO);
+  const uint64_t dc0 = base(MRS_CFG_DC_BASE0_LO), dc1 = base(MRS_CFG_DC_BASE1_LO);
+  const uint32_t snap_range = 5;
+
+  // Snapshots of one range bin in DC[0], one tile of RC[1], some units of DC[1] and RC[0],
+  // and two ring slots
+  tb.add_region(dc0 + uint64_t(snap_range) * 128 * 768, dc0 + uint64_t(snap_range + 1) * 128 * 768, 1, 2);
+  tb.add_region(rc1 + (uint64_t(1) * 12 + 0) * 16384, rc1 + (uint64_t(1) * 12 + 1) * 16384, 1, 3);
+  tb.add_region(dc1 + uint64_t(3) * 128 * 768, dc1 + uint64_t(3) * 128 * 768 + 4096, 2, 2);
+  tb.add_region(rc0 + (uint64_t(12) * 12 + 1) * 16384 + 512, rc0 + (uint64_t(12) * 12 + 1) * 16384 + 1024,
+                2, 3);
+  tb.add_region(kRingBase + 3 * 32, kRingBase + 5 * 32, 2, 2);
+
+  bring_up(tb, scene, 4);
+  for (uint32_t k = 0; k < scene.frames.size(); k++) stream_frame(tb, scene, k);
+  wait_frames(tb, static_cast<uint32_t>(scene.frames.size()), 40000000);
+  drain_ring(tb);
+  ring_totals(tb);
+  const uint32_t errors = mrs_model_register(tb.model(), MRS_REG_ERR_STATUS);
+  check(tb, (errors & 0x1E) == 0x1E,
+        "model sees tile, cube, ring and snapshot errors (ERR_STATUS 0x" + std::to_string(errors) + ")");
+  quiet_checks(tb);
+}
+
+// A small ring and a slow consumer
+void test_ring_full(Testbench &tb, const Scene &scene) {
+  tb.settings().consumer_interval = 60000;
+  tb.settings().consumer_batch = 2;
+  bring_up(tb, scene, 4);
+  bool full_seen = false;
+  uint64_t next_poll = 0;
+  for (uint32_t k = 0; k < scene.frames.size(); k++) stream_frame(tb, scene, k);
+  tb.run_until(
+      [&] {
+        if (!full_seen && tb.now() >= next_poll) {
+          next_poll = tb.now() + 256;
+          full_seen = tb.apb_read(MRS_REG_STATUS) & (1u << 6);
+        }
+        return tb.frames_done() >= scene.frames.size();
+      },
+      40000000, "frames with a full ring");
+  tb.settings().consumer_interval = 200;
+  tb.settings().consumer_batch = 64;
+  drain_ring(tb);
+  check(tb, full_seen, "STATUS.RING_FULL seen while the consumer lagged");
+  check(tb, tb.apb_read(MRS_REG_IRQ_STATUS, 0) & (1u << MRS_IRQ_RING_FULL), "IRQ_STATUS.RING_FULL set");
+  ring_totals(tb);
+  quiet_checks(tb);
+}
+
+// Short frames back to back with a heavy angle stage
+void test_stall(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 12);
+  for (uint32_t k = 0; k < scene.frames.size(); k++) stream_frame(tb, scene, k);
+  bool overlap = false;
+  uint64_t next_poll = 0;
+  tb.run_until(
+      [&] {
+        if (tb.now() >= next_poll && !overlap) {
+          next_poll = tb.now() + 128;
+          const uint32_t status = tb.apb_read(MRS_REG_STATUS);
+          overlap = (status & (1u << 5)) && (status & (1u << 2));
+        }
+        return tb.frames_done() >= scene.frames.size();
+      },
+      40000000, "back-to-back frames");
+  drain_ring(tb);
+  check(tb, overlap, "a frame was acquired while the angle stage ran");
+  const uint32_t stall = tb.apb_read(MRS_REG_CNT_STALL, 0);
+  check(tb, stall > 0, "CNT_STALL moved (" + std::to_string(stall) + " cycles)");
+  uint32_t requests = 0;
+  for (uint32_t k = 0; k < mrs_model_frame_count(tb.model()); k++)
+    requests += mrs_model_frame_requests(tb.model(), k);
+  check(tb, requests > 0, std::to_string(requests) + " two-target requests");
+  ring_totals(tb);
+  quiet_checks(tb);
+}
+
+// Resets of each domain in mid-traffic, then a good frame
+void test_resets(Testbench &tb, const Scene &scene) {
+  struct Case {
+    const char *name;
+    bool block, axi;
+    uint32_t delay;
+  };
+  const Case cases[] = {{"rst_n during acquisition", true, false, 30000},
+                        {"axi_rst_n alone", false, true, 0},
+                        {"both resets, ring writes in flight", true, true, 1},
+                        {"rst_n during the later stages", true, false, 0},
+                        {"rst_n with ring writes in flight", true, false, 1}};
+  const uint32_t count = std::min<uint32_t>(reset_cases, sizeof cases / sizeof cases[0]);
+  for (uint32_t index = 0; index < count; index++) {
+    const Case &item = cases[index];
+    std::printf("reset case: %s\n", item.name);
+
+    // The large tables loaded after the previous case's reset are still valid
+    bring_up(tb, scene, 8, 0, true, index == 0);
+    stream_frame(tb, scene, 0);
+    stream_frame(tb, scene, 1);
+    if (item.delay > 1) {
+      tb.run(item.delay);
+    } else if (item.delay == 1) {
+      const uint32_t done = tb.frames_done();
+      tb.run_until([&] { return tb.frames_done() > done; }, 20000000, "a summary");
+      tb.run(std::uniform_int_distribution<uint32_t>(0, 300)(tb.rng()));
+    } else {
+      tb.run_until([&] { return tb.stream_idle(); }, 20000000, "stream sent");
+      tb.run(std::uniform_int_distribution<uint32_t>(1000, 40000)(tb.rng()));
+    }
+    tb.clear_stream();
+
+    // An APB write decided just before the reset is cleared by it, and one whose
+    // first access cycle falls in reset lands afterwards
+    const bool access_in_reset = index % 2 == 0;
+    tb.apb_write_over_reset(MRS_REG_COAL_COUNT, 0x55, 3, item.axi, access_in_reset);
+    const uint32_t coal = tb.apb_read(MRS_REG_COAL_COUNT, 0);
+    check(tb, coal == (access_in_reset ? 0x55u : 0u),
+          std::string("APB write ") + (access_in_reset ? "waiting in reset lands after it"
+                                                       : "decided before reset is cleared") +
+              " (COAL_COUNT " + std::to_string(coal) + ")");
+
+    // An APB access and a stream beat presented in the first cycle with both
+    // resets high: the read is decided in the first cycle after reset and the
+    // beat is taken one cycle later
+    tb.run(std::uniform_int_distribution<uint32_t>(0, 20)(tb.rng()));
+    tb.reset_block(2, item.axi, true);
+    const Beat stray{0x0001000200030004ull, 0x0000, 1};
+    const double gap = tb.settings().stream_gap;
+    tb.settings().stream_gap = 0;
+    tb.queue_beats(std::vector<Beat>(1, stray));
+    tb.first_beat_after_reset = 0;
+    const uint64_t first = tb.now();
+    const uint32_t id = tb.apb_read(MRS_REG_ID, 0);
+    tb.settings().stream_gap = gap;
+    check(tb, id == 0x4D520100 && tb.now() == first + 3,
+          "ID read set up in the first cycle with the resets high completes " +
+              std::to_string(tb.now() - first) + " cycles later");
+    tb.run_until([&] { return tb.stream_idle(); }, 1000, "stray beat taken");
+    check(tb, tb.first_beat_after_reset == first + 2,
+          "stream beat presented then is taken " +
+              std::to_string(tb.first_beat_after_reset - first) + " cycles later");
+
+    // A good frame afterwards, checked against the model
+    const uint32_t done = tb.frames_done();
+    bring_up(tb, scene, 8);
+    stream_frame(tb, scene, 2);
+    wait_frames(tb, done + 1, 20000000);
+    drain_ring(tb);
+    ring_totals(tb);
+    quiet_checks(tb);
+  }
+}
+
+// The stream runs through a reset and software configures late
+void test_late_config(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 8);
+  stream_frame(tb, scene, 0);
+  tb.run(20000);
+  tb.reset_block(2, false, true);
+  stream_frame(tb, scene, 1);
+  const uint64_t writes = tb.memory_writes_after_reset;
+  tb.run(40000);
+  check(tb, tb.memory_writes_after_reset == writes, "no memory write before the first commit");
+  const uint32_t discarded = tb.apb_read(MRS_REG_CNT_DISCARD, 0);
+  check(tb, discarded > 0, std::to_string(discarded) + " beats discarded before the commit");
+
+  // Commit while the rest of a frame is still arriving, then a whole frame
+  const uint32_t done = tb.frames_done();
+  bring_up(tb, scene, 8);
+  stream_frame(tb, scene, 2);
+  tb.run_until([&] { return tb.stream_idle(); }, 20000000, "stream sent");
+  const uint32_t frames = mrs_model_frame_count(tb.model());
+  check(tb, frames >= 1, std::to_string(frames) + " frames admitted after the commit");
+  wait_frames(tb, done + frames, 20000000);
+  drain_ring(tb);
+  ring_totals(tb);
+  check(tb, mrs_model_entry_count(tb.model()) > 0, "ring entries after the late commit");
+  quiet_checks(tb);
+}
+
+// One frame from a preloaded range cube: the latency run and the list overflow
+void test_preloaded(Testbench &tb, const Scene &scene, const std::string &dir, bool latency) {
+  uint32_t cfg[MRS_CFG_WORDS] = {};
+  for (const auto &entry : scene.configs.at(0)) cfg[(entry.first - MRS_REG_CFG_BASE) / 4] = entry.second;
+  const uint64_t rc0 = cfg[MRS_CFG_RC_BASE0_LO] & 0xFFFFF000u;
+
+  // Preload RC[0] and hold it against the acquisition's writes
+  std::FILE *file = std::fopen((dir + "/range_cube.bin").c_str(), "rb");
+  if (!file) {
+    tb.fail("no range_cube.bin in the scene");
+    return;
+  }
+  std::vector<uint8_t> cube(MRS_CUBE_BYTES);
+  const size_t got = std::fread(cube.data(), 1, cube.size(), file);
+  std::fclose(file);
+  tb.memory().write(rc0, cube.data(), got);
+  mrs_model_mem_write(tb.model(), rc0, cube.data(), got);
+  tb.add_region(rc0, rc0 + MRS_CUBE_BYTES, 4);
+  std::printf("preloaded %zu bytes of RC[0]\n", got);
+
+  bring_up(tb, scene, 13);
+  if (latency) tb.apb_write(MRS_REG_IRQ_ENABLE, 1u << MRS_IRQ_FRAME_DONE, 0);
+  stream_frame(tb, scene, 0);
+  tb.run_until([&] { return tb.stream_idle(); }, 100000000, "stream sent");
+  const uint64_t last_sample = tb.last_beat_time;
+  wait_frames(tb, 1, 20000000);
+  const uint64_t summary = tb.last_summary_time;
+  tb.run_until([&] { return tb.irq(); }, 100000, "interrupt");
+  const uint64_t interrupt = tb.now();
+  drain_ring(tb);
+  ring_totals(tb);
+  const uint32_t requests = mrs_model_frame_requests(tb.model(), 0);
+  uint32_t summary_words[MRS_ENTRY_WORDS];
+  mrs_model_entry(tb.model(), mrs_model_entry_count(tb.model()) - 1, summary_words);
+  const uint32_t total = summary_words[1] >> 16, drops = summary_words[2] & 0xFFFF;
+  std::printf("detections %u, kept %u, dropped %u\n", total, summary_words[1] & 0x1FFF, drops);
+  if (!latency) {
+    check(tb, drops > 0 && total > MRS_DET_MAX, "list overflow with a drop count");
+    quiet_checks(tb);
+    return;
+  }
+  std::printf("latency: last input sample at cycle %" PRIu64 ", last record and summary at %" PRIu64
+              ", interrupt at %" PRIu64 "\n", last_sample, summary, interrupt);
+  std::printf("latency: %" PRIu64 " cycles to the interrupt (target 5,000,000), %u records, "
+              "%u two-target requests\n", interrupt - last_sample, tb.records_checked(), requests);
+  check(tb, interrupt - last_sample <= 5000000, "frame latency within 5,000,000 cycles");
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::setvbuf(stdout, nullptr, _IOLBF, 0);
+  const std::string test = plusarg(argc, argv, "test", "frames");
+  const std::string dir = plusarg(argc, argv, "scene", "");
+  const uint64_t seed = std::stoull(plusarg(argc, argv, "seed", "1"));
+  const std::string coverage = plusarg(argc, argv, "coverage", "");
+  Settings settings;
+  settings.cube_check = plusarg(argc, argv, "cube_check", "0") == "1";
+  settings.watchdog = std::stoull(plusarg(argc, argv, "watchdog", "400000"));
+  reset_cases = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "reset_cases", "5")));
+  if (plusarg(argc, argv, "fast_memory", "0") == "1") {
+    settings.aw_ready = settings.w_ready = settings.ar_ready = 1.0;
+    settings.r_gap = settings.stream_gap = 0.0;
+  }
+
+  std::printf("test %s, seed %" PRIu64 ", scene %s\n", test.c_str(), seed, dir.c_str());
+  Scene scene;
+  if (!scene.load(dir)) {
+    std::printf("cannot read the scene in %s\n0 passed, 1 failed\n", dir.c_str());
+    return 1;
+  }
+  Testbench tb(argc, argv, seed, settings, coverage);
+
+  static const std::map<std::string, std::function<void(Testbench &, const Scene &)>> tests = {
+      {"frames", test_frames},         {"geometry", test_geometry}, {"aborts", test_aborts},
+      {"errors", test_errors},         {"ring_full", test_ring_full}, {"stall", test_stall},
+      {"resets", test_resets},         {"late_config", test_late_config},
+  };
+  if (test == "latency" || test == "overflow") {
+    test_preloaded(tb, scene, dir, test == "latency");
+  } else if (tests.count(test)) {
+    tests.at(test)(tb, scene);
+  } else {
+    std::printf("unknown test %s\n0 passed, 1 failed\n", test.c_str());
+    return 1;
+  }
+
+  tb.report_fields();
+  const bool passed = tb.errors() == 0;
+  std::printf("test %s %s after %" PRIu64 " cycles with %u errors\n", test.c_str(),
+              passed ? "passed" : "FAILED", tb.now(), tb.errors());
+  std::printf("%d passed, %d failed\n", passed ? 1 : 0, passed ? 0 : 1);
+  return passed ? 0 : 1;
+}

@@ -1,0 +1,108 @@
+# Top-level testbench, reference model checks and scenes
+
+TOP_BUILD   := $(BUILD)/top
+TOP_JOBS    ?= 2
+TOP_SEED    ?= $(SEED)
+TOP_CASES   := dv/tests/cases
+TOP_SCENES  := $(TOP_BUILD)/scenes
+
+TOP_MODEL_SRC   := $(wildcard dv/model/mrs_*.cpp)
+TOP_HARNESS_SRC := dv/harness/mrs_tb.cpp dv/top/mrs_top_test.cpp
+TOP_HEADERS     := $(wildcard dv/model/*.h dv/harness/*.h)
+TOP_RTL_SRC     := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt' 2>/dev/null)
+TOP_SCENE_SRC   := dv/scenes/mrs_scene.py dv/scenes/mrs_dml_tables.py
+
+TOP_VL_FLAGS := --cc --exe --build -j $(TOP_JOBS) --assert --x-assign unique --x-initial unique \
+                -Wno-fatal -Wno-lint -Wno-style rtl/lint/waivers.vlt \
+                -f $(RTL_F) -f $(ASSERT_F) --top-module $(TOP) \
+                -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness)"
+TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
+
+# Tests that run in CI. A test listed in TOP_KNOWN_FAIL still runs and prints
+# its result, but its failure does not stop the build
+TOP_CI_TESTS   := frames geometry aborts errors ring_full stall resets late_config
+TOP_KNOWN_FAIL ?=
+
+TOP_TESTS += top-model $(addprefix top-,$(TOP_CI_TESTS))
+
+.PHONY: top-model top-model-full top-resets-all top-build top-latency top-overflow latency $(addprefix top-,$(TOP_CI_TESTS))
+
+# Reference model library and its checks against double precision
+$(TOP_BUILD)/libmrs_model.so: $(TOP_MODEL_SRC) $(TOP_HEADERS)
+	@mkdir -p $(TOP_BUILD)
+	g++ -std=c++17 -O2 -Wall -Wextra -fPIC -shared -o $@ $(TOP_MODEL_SRC)
+
+top-model: $(TOP_BUILD)/libmrs_model.so
+	@echo "== top-model: reference model against NumPy"
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/check_model.py $< --trials 50
+
+# Accuracy targets at full trial counts (2,000 two-target trials), outside CI
+top-model-full: $(TOP_BUILD)/libmrs_model.so
+	@echo "== top-model-full: reference model accuracy"
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/check_model.py $< --trials 500
+
+# Testbench around mrs_top
+$(TOP_BUILD)/obj/mrs_top_tb: $(TOP_MODEL_SRC) $(TOP_HARNESS_SRC) $(TOP_HEADERS) $(TOP_RTL_SRC)
+	@mkdir -p $(TOP_BUILD)/obj
+	$(VERILATOR) $(TOP_VL_FLAGS) -Mdir $(TOP_BUILD)/obj -o mrs_top_tb \
+	  $(abspath $(TOP_HARNESS_SRC) $(TOP_MODEL_SRC)) >$(TOP_BUILD)/build.log 2>&1 || \
+	  (tail -40 $(TOP_BUILD)/build.log; exit 1)
+
+top-build: $(TOP_BUILD)/obj/mrs_top_tb
+
+# Scenes from their case files
+$(TOP_SCENES)/%/scene.txt: $(TOP_CASES)/top_%.json $(TOP_SCENE_SRC)
+	$(PYTHON) dv/scenes/mrs_scene.py $< $(dir $@)
+
+# Run one test: name, scene, extra options
+define top_run
+	@echo "== top-$(1): seed $(TOP_SEED)"
+	@if $(TOP_BUILD)/obj/mrs_top_tb +test=$(1) +scene=$(TOP_SCENES)/$(2) $(TOP_RUN_FLAGS) $(3) \
+	    >$(TOP_BUILD)/$(1).log 2>&1; then \
+	  grep -v "^  ok:" $(TOP_BUILD)/$(1).log | tail -25; echo "top-$(1): passed"; \
+	elif echo " $(TOP_KNOWN_FAIL) " | grep -q " $(1) "; then \
+	  grep -E "ERROR|FAIL" $(TOP_BUILD)/$(1).log | head -10; \
+	  sed -n '/^entry fields/,$$p' $(TOP_BUILD)/$(1).log; \
+	  echo "top-$(1): failed, listed as a known issue"; \
+	else \
+	  grep -E "ERROR|FAIL" $(TOP_BUILD)/$(1).log | head -20; \
+	  sed -n '/^entry fields/,$$p' $(TOP_BUILD)/$(1).log; \
+	  echo "top-$(1): FAILED (log in $(TOP_BUILD)/$(1).log)"; exit 1; \
+	fi
+endef
+
+top-frames: top-build $(TOP_SCENES)/frames/scene.txt
+	$(call top_run,frames,frames,+cube_check=1)
+
+top-geometry: top-build $(TOP_SCENES)/geometry/scene.txt
+	$(call top_run,geometry,geometry,+cube_check=1)
+
+top-aborts: top-build $(TOP_SCENES)/aborts/scene.txt
+	$(call top_run,aborts,aborts,)
+
+top-errors: top-build $(TOP_SCENES)/errors/scene.txt
+	$(call top_run,errors,errors,)
+
+top-ring_full: top-build $(TOP_SCENES)/ring_full/scene.txt
+	$(call top_run,ring_full,ring_full,)
+
+top-stall: top-build $(TOP_SCENES)/stall/scene.txt
+	$(call top_run,stall,stall,)
+
+top-resets: top-build $(TOP_SCENES)/resets/scene.txt
+	$(call top_run,resets,resets,+reset_cases=3)
+
+# Every reset case, outside CI
+top-resets-all: top-build $(TOP_SCENES)/resets/scene.txt
+	$(call top_run,resets,resets,+reset_cases=5)
+
+top-late_config: top-build $(TOP_SCENES)/resets/scene.txt
+	$(call top_run,late_config,resets,)
+
+# List overflow from a preloaded range cube
+top-overflow: top-build $(TOP_SCENES)/overflow/scene.txt
+	$(call top_run,overflow,overflow,+watchdog=1000000)
+
+# Full-size latency run, outside CI
+top-latency latency: top-build $(TOP_SCENES)/latency/scene.txt
+	$(call top_run,latency,latency,+watchdog=2000000)
