@@ -20,7 +20,7 @@ VL_RUN     := +verilator+rand+reset+2 +verilator+seed+$(SEED)
 UNIT_TESTS :=
 TOP_TESTS  :=
 
-.PHONY: all lint test elab unit top clean help
+.PHONY: all lint test elab unit top mutants ci clean help
 
 all: lint test elab
 
@@ -28,6 +28,10 @@ help:
 	@echo "lint   Verilator -Wall and slang on the shipped build"
 	@echo "test   unit and top-level tests"
 	@echo "elab   design read whole by synthesis"
+	@echo "formal proofs of the shared blocks and units"
+	@echo "coverage  line and branch coverage of the RTL"
+	@echo "mutants  deliberate test bugs against their tests"
+	@echo "ci     lint, test, elab, formal and mutants"
 
 lint:
 	@echo "== lint: verilator -Wall"
@@ -39,6 +43,8 @@ lint:
 include tools/tools.mk
 -include dv/unit/*/unit.mk
 -include dv/top/top.mk
+include dv/formal/formal.mk
+include dv/coverage/coverage.mk
 
 unit: $(UNIT_TESTS)
 
@@ -46,6 +52,17 @@ top: $(TOP_TESTS)
 
 test: unit top
 	@echo "== test: all passed"
+
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy
+MUTANT_JOBS ?= 4
+
+mutants:
+	@echo "== mutants: each row applied to a copy and run against its test"
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
+
+# Everything that CI runs
+ci: lint test elab formal mutants
+	@echo "== ci: all passed"
 
 clean:
 	rm -rf $(BUILD)

@@ -1,0 +1,18 @@
+rtl/pkg/mrs_pkg.sv
+rtl/if/mrs_cfg_if.sv
+rtl/if/mrs_tbl_if.sv
+rtl/if/mrs_stage_if.sv
+rtl/if/mrs_rd_if.sv
+rtl/if/mrs_evt_if.sv
+rtl/if/mrs_hs_if.sv
+rtl/common/mrs_fifo.sv
+rtl/common/mrs_ram_1r1w.sv
+rtl/common/fakeregfile_128x64.sv
+rtl/common/mrs_cmul.sv
+rtl/snap/mrs_snap_cal.sv
+rtl/snap/mrs_snap.sv
+rtl/snap/mrs_snap_chk.sv
+rtl/snap/mrs_snap_bind.sv
+dv/formal/snap/snap_formal.sv
+dv/formal/snap/snap_sva.sv
+dv/formal/snap/tb_snap_formal.sv

@@ -1,0 +1,26 @@
+[tasks]
+full
+
+[options]
+mode prove
+depth 3
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang --top snap_formal mrs_pkg.sv mrs_cfg_if.sv mrs_tbl_if.sv mrs_stage_if.sv mrs_rd_if.sv mrs_evt_if.sv mrs_hs_if.sv mrs_fifo.sv snap_stubs.sv mrs_snap.sv snap_formal.sv
+prep -top snap_formal
+
+[files]
+rtl/pkg/mrs_pkg.sv
+rtl/if/mrs_cfg_if.sv
+rtl/if/mrs_tbl_if.sv
+rtl/if/mrs_stage_if.sv
+rtl/if/mrs_rd_if.sv
+rtl/if/mrs_evt_if.sv
+rtl/if/mrs_hs_if.sv
+rtl/common/mrs_fifo.sv
+rtl/snap/mrs_snap.sv
+dv/formal/snap/snap_stubs.sv
+dv/formal/snap/snap_formal.sv
