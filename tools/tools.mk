@@ -87,8 +87,8 @@ eqcheck:
 	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) tools/pnr_eqcheck.sh $(PNR_UNIT) $(PNR_UNIT_DIR)
 
 # Formal properties as concurrent SVA in Poppy, over the proof harnesses with
-# random stimulus; the CFAR harness needs the reduced package of the proofs
-FORMAL_SIM := fifo div snap cfar guard ring
+# random stimulus. The CFAR harnesses need the reduced package of the proofs.
+FORMAL_SIM := fifo div snap select cfar guard ring
 
 .PHONY: formal-sim
 
