@@ -59,13 +59,16 @@ header for software is `sw/mrs_regs.h`.
 The test command, which CI runs, is:
 
 ```
-make lint test elab
+make ci
 ```
 
-`lint` runs Verilator `-Wall` and slang on the shipped build, `test` runs the
+It runs `lint` (Verilator `-Wall` and slang on the shipped build), `test` (the
 unit and top-level tests in Verilator with assertions on and random initial
-state, and `elab` reads the whole design in synthesis and refuses latches,
-combinational loops and undriven or multiply driven nets. The team's own tools
+state), `elab` (the whole design read by synthesis, which refuses latches,
+combinational loops and undriven or multiply driven nets), `formal` (the
+proofs in `dv/formal`) and `mutants` (the deliberate test bugs of
+`dv/mutants/mutants.tsv`, each applied to a copy). Line and branch coverage
+(`make coverage`) is not yet part of CI, see `doc/known_issues.rst`. The team's own tools
 and the targets that call them are described in `tools/README.rst`.
 
 Other targets measure the figures below or run longer checks: `sqnr`,
