@@ -86,6 +86,8 @@ Other targets measure the figures below or run longer checks: `sqnr`,
 | Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded | at most 5,000,000 cycles | 3,195,344 cycles, 4,096 records bit-exact | `latency` |
 | Doppler cycles per tile, memory latency 80 to 120 | 1,024 | 1,025.2 over a whole frame, 1,024.0 in steady state | `doppler-rate` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout | 0 ps or more | +9.0 ps, 790,187 cells | `synth` |
+| Deliberate one-line RTL faults caught by their tests | 30, at most two waived | 29 killed, 1 waived as proved equivalent | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound) | all pass | 11 unbounded by k-induction, 1 bounded at depth 24 | `formal` |
 | Layout of units at the slow and fast corners | routed, no DRC, no negative slack | pcw, ctrl, ingest, mem and bf pass; snap has router violations; five units not run | `pnr UNIT=<unit>` |
 
 ## Known issues
