@@ -49,10 +49,10 @@ PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  WORK_HOME=$(abspath $(PNR_UNIT_DIR)/flow) \
                  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
 
-.PHONY: pnr pnr-netlist pnr-signoff eqcheck
+.PHONY: pnr pnr-netlist pnr-signoff equiv
 
-pnr-netlist pnr eqcheck: SHELL := /bin/bash
-pnr-netlist pnr eqcheck: export SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(RAM_MACRO_LIBS)
+pnr-netlist pnr equiv: SHELL := /bin/bash
+pnr-netlist pnr equiv: export SYNTH_LIBS = $(SYNTH_CELL_LIBS) $(RAM_MACRO_LIBS)
 pnr-netlist pnr: export SYNTH_LEFS = $(TECH_LEF) $(SC_LEF) $(RAM_MACRO_LEFS)
 pnr-netlist pnr: export DONT_USE_CELLS := $(DONT_USE_CELLS)
 pnr-netlist pnr: export SYNTH_SDC := $(SYNTH_SDC)
@@ -82,8 +82,8 @@ pnr: pnr-netlist
 	$(MAKE) --no-print-directory pnr-signoff UNIT=$(PNR_UNIT) && test $$status -eq 0
 
 # Routed unit against the RTL, in its place in the top with the other units as boxes
-eqcheck:
-	@test -n "$(UNIT)" || { echo "== eqcheck: name a unit, as in UNIT=pcw"; exit 1; }
+equiv:
+	@test -n "$(UNIT)" || { echo "== equiv: name a unit, as in UNIT=pcw"; exit 1; }
 	GATESYN=$(GATESYN) EQCHECK=$(EQCHECK) tools/pnr_eqcheck.sh $(PNR_UNIT) $(PNR_UNIT_DIR)
 
 # Formal properties as concurrent SVA in Poppy, over the proof harnesses with
