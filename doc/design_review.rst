@@ -65,7 +65,7 @@ is a make target.
      - A residual test against the row energy alone let single targets at 10 dB request DML2, so the frame took 5.95 M cycles.
      - high
      - The request needs the residual above an energy term and a noise term, and a per-frame cap (default 2,048) bounds the angle stage.
-     - ``latency`` (1,024 requests, 3,195,344 cycles); a full-size run at the request cap was not run
+     - ``latency`` (1,024 requests, 3,195,898 cycles); a full-size run at the request cap was not run
    * - R11
      - DML1 truncated in absolute LSBs, so the argmax matched a bit-true model in only 74.5% of cases at 10 dB for rows of 3 LSB.
      - medium

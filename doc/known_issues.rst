@@ -29,7 +29,7 @@ changed by these results.
        drain add about 1,900 cycles per frame.
    * - Frame latency at the request cap
      - The latency run (``make latency``) covers the target mix (1,024
-       two-target requests, 3,195,344 cycles). A full-size run at the default
+       two-target requests, 3,195,898 cycles). A full-size run at the default
        cap of 2,048 requests with list overflow has not been run.
    * - Doppler buffer size
      - The Doppler unit holds about 1.03 Mbit of RAM against 768 kbit in the
