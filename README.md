@@ -83,7 +83,7 @@ Other targets measure the figures below or run longer checks: `sqnr`,
 | DML scalar-product PSNR over all 256 vectors | at least 90 dB | 99.13 dB | `dml-psnr` |
 | Single-target argmax equal to the double-precision model at 10 dB | at least 99%, rest within one index | 100% of 1,050 | `dml-single` |
 | Two-target decision and indices, pairs 0.7 beamwidths apart at 20 dB | at least 98% of 2,000 | 99.60% (model decides two in 100%) | `dml-pair` |
-| Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded | at most 5,000,000 cycles | 3,195,898 cycles, 4,096 records bit-exact | `latency` |
+| Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | at most 5,000,000 cycles | 3,195,898 cycles, 4,096 records bit-exact | `latency` |
 | Doppler cycles per tile, memory latency 80 to 120 | 1,024 | 1,025.2 over a whole frame, 1,024.0 in steady state | `doppler-rate` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout | 0 ps or more | +9.0 ps, 790,187 cells | `synth` |
 | Deliberate one-line RTL faults caught by their tests | 30, at most two waived | 29 killed, 1 waived as proved equivalent | `mutants` |
