@@ -41,14 +41,14 @@ changed by these results.
    * - Testbench gaps
      - The point-cloud writer's own testbench has no reset during traffic; the
        top-level reset test covers a reset with ring writes in flight.
-   * - Coverage not in CI
-     - ``make coverage`` rebuilds every test with line and branch coverage. A
-       top-level coverage build at full optimization was still compiling after
-       about 38 CPU-minutes, so CI leaves coverage out for now. The last figures
-       are 80.5% of lines and 94.3% of branches for the top-level CI tests (from
-       an older build), 91.0% of lines for the CFAR test and 199 of 199 lines of
-       the memory engine for its test. The 90% line target has not been shown
-       for the whole RTL.
+   * - Coverage below target and not in CI
+     - ``make coverage`` takes about an hour here, so CI leaves it out. It
+       measured 80.0% of RTL lines and 99.5% of branches against the 90% line
+       target. About 667 of the 696 missed lines are constant-table entries
+       that no test reads (range FFT and Doppler twiddles, ingest taper), not
+       yet shown to be unreachable. ``test-pcw`` fails in the coverage build
+       (a required case is not reached), although it passes in the normal
+       build; its cause was not found.
    * - Mutant equivalence
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is
        waived as equivalent, proved with ``dv/mutants/prove.py``.

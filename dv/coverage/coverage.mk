@@ -26,7 +26,9 @@ coverage-units:
 	    || echo "test-$$unit" >> $(COV_BUILD)/failed.txt; \
 	done
 
-# Top-level testbench rebuilt with line coverage alone, and the CI tests on it
+# Top-level testbench rebuilt with line coverage alone, and the CI tests on it.
+# The set-up code, which registers every coverage point, is compiled without
+# optimization, because at -O1 and -O2 it alone took more than 25 minutes.
 coverage-top:
 ifeq ($(COV_TOP),1)
 	@echo "== coverage: top-level tests"
@@ -43,7 +45,8 @@ COV_TOP_SCENES = $(foreach test,$(sort $(patsubst late_config,resets,$(TOP_CI_TE
 coverage-top-run: $(COV_TOP_SCENES)
 	@mkdir -p $(TOP_BUILD)/line
 	@echo "== coverage: building the top-level testbench"
-	$(VERILATOR) $(TOP_VL_FLAGS) --coverage-line -Mdir $(TOP_BUILD)/line -o mrs_top_tb \
+	$(VERILATOR) $(subst -O2,,$(TOP_VL_FLAGS)) --coverage-line -MAKEFLAGS "OPT_SLOW=-O0" \
+	  -Mdir $(TOP_BUILD)/line -o mrs_top_tb \
 	  $(abspath $(TOP_HARNESS_SRC) $(TOP_MODEL_SRC)) >$(TOP_BUILD)/line.log 2>&1 || \
 	  (tail -30 $(TOP_BUILD)/line.log; exit 1)
 	@for test in $(TOP_CI_TESTS); do \
