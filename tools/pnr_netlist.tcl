@@ -78,6 +78,9 @@ read_rtl -top $top -ignore_assertions {*}$sources
 set_design_rules -same_polarity
 read_sdc $env(SYNTH_SDC)
 
+# Lengthen paths between registers by 5%, so that a path met here keeps that margin for layout
+set_layout_estimate -figures {derate 0.05}
+
 note "synthesizing $unit inside $top with $threads threads"
 synthesize -stages $out_dir/stages
 write_netlist $out_dir/netlist.v

@@ -112,6 +112,9 @@ read_rtl -top $top -ignore_assertions {*}[read_list $block_list]
 set_design_rules -same_polarity
 read_sdc $env(SYNTH_SDC)
 
+# Lengthen paths between registers by 5%, so that a path met here keeps that margin for layout
+set_layout_estimate -figures {derate 0.05}
+
 # Synthesize
 note "synthesizing with $threads threads"
 synthesize
