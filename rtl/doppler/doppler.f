@@ -7,6 +7,7 @@ rtl/doppler/mrs_doppler_rd.sv
 rtl/doppler/mrs_doppler_tilebuf.sv
 rtl/doppler/mrs_doppler_feed.sv
 rtl/doppler/mrs_doppler_bf.sv
+rtl/doppler/mrs_doppler_round.sv
 rtl/doppler/mrs_doppler_tw.sv
 rtl/doppler/mrs_doppler_shuffle.sv
 rtl/doppler/mrs_doppler_fft.sv

@@ -32,12 +32,7 @@ module mrs_doppler_post
   output logic [LANES-1:0] overflow
 );
 
-  localparam int unsigned MUL_LAT = 3;
-  localparam int unsigned LATENCY = MUL_LAT + 1;
-  localparam int unsigned PROD_W = DATA_W + ROT_W + 1;
   localparam int unsigned OUT_SHIFT = ROT_FRAC + GUARD_W;
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MAX = 16'sh7fff;
-  localparam logic signed [SAMPLE_W-1:0] SAMPLE_MIN = 16'sh8000;
   localparam int unsigned DESC_DEPTH = 4;
   localparam int unsigned DESC_W = $bits(mrs_xform_t);
   localparam int unsigned DESC_CNT_W = $clog2(DESC_DEPTH + 1);
@@ -56,13 +51,13 @@ module mrs_doppler_post
   logic                          last_now;
   logic                          unused_desc;
   logic        [    PHASE_W-1:0] rot_step;
-  mrs_rot_t                      rot            [  RAILS];
-  logic signed [     PROD_W-1:0] prod_i         [  LANES] [RAILS];
-  logic signed [     PROD_W-1:0] prod_q         [  LANES] [RAILS];
-  logic        [LANES*RAILS-1:0] sat_delay      [MUL_LAT];
+  mrs_rot_t                      rot            [RAILS];
+  logic signed [      ROT_W-1:0] rot_re         [RAILS];
+  logic signed [      ROT_W-1:0] rot_im         [RAILS];
+  logic signed [   SAMPLE_W-1:0] round_i        [LANES] [RAILS];
+  logic signed [   SAMPLE_W-1:0] round_q        [LANES] [RAILS];
+  logic                          round_sat      [LANES] [RAILS];
   logic        [LANES*RAILS-1:0] sat_out;
-  logic        [    LATENCY-1:0] valid_delay;
-  logic        [      TAU_W-1:0] tau_delay      [LATENCY];
   logic        [      LANES-1:0] sat_lane;
   logic        [      LANES-1:0] sat_seen;
   logic                          window_start;
@@ -110,86 +105,44 @@ module mrs_doppler_post
     .rot       (rot)
   );
 
-  // Rotate every output
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
-      mrs_cmul #(
-        .A_W(DATA_W),
-        .B_W(ROT_W)
-      ) u_cmul (
-        .clk (clk),
-        .en  (1'b1),
-        .a_re(in_data[lane][rail].i),
-        .a_im(in_data[lane][rail].q),
-        .b_re(rot[rail].re),
-        .b_im(rot[rail].im),
-        .p_re(prod_i[lane][rail]),
-        .p_im(prod_q[lane][rail])
-      );
-    end
+  // Rotate every output, round to the cube sample and clamp
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_coef
+    assign rot_re[rail] = rot[rail].re;
+    assign rot_im[rail] = rot[rail].im;
   end
 
-  // Carry timing and saturation history past the multiplier
-  always_ff @(posedge clk) begin
+  mrs_doppler_round #(
+    .COEF_W(ROT_W),
+    .SHIFT (OUT_SHIFT),
+    .OUT_W (SAMPLE_W)
+  ) u_round (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_tau   (in_tau),
+    .in_data  (in_data),
+    .coef_re  (rot_re),
+    .coef_im  (rot_im),
+    .out_valid(wr_valid),
+    .out_tau  (wr_tau),
+    .out_i    (round_i),
+    .out_q    (round_q),
+    .out_sat  (round_sat)
+  );
+
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int rail = 0; rail < RAILS; rail++) begin
-        sat_delay[0][lane*RAILS+rail] <= in_data[lane][rail].sat;
-      end
-    end
-    for (int stage = 1; stage < MUL_LAT; stage++) begin
-      sat_delay[stage] <= sat_delay[stage-1];
-    end
-    tau_delay[0] <= in_tau;
-    for (int stage = 1; stage < LATENCY; stage++) begin
-      tau_delay[stage] <= tau_delay[stage-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_delay <= '0;
-    end else begin
-      valid_delay <= LATENCY'({valid_delay, in_valid});
-    end
-  end
-
-  // Round to the cube sample and clamp
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int rail = 0; rail < RAILS; rail++) begin
-        logic signed [PROD_W-1:0] rounded_i;
-        logic signed [PROD_W-1:0] rounded_q;
-        logic                     clamp_i;
-        logic                     clamp_q;
-        rounded_i = (prod_i[lane][rail] + PROD_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
-        rounded_q = (prod_q[lane][rail] + PROD_W'(1 << (OUT_SHIFT - 1))) >>> OUT_SHIFT;
-        clamp_i   = (rounded_i > PROD_W'(SAMPLE_MAX)) || (rounded_i < PROD_W'(SAMPLE_MIN));
-        clamp_q   = (rounded_q > PROD_W'(SAMPLE_MAX)) || (rounded_q < PROD_W'(SAMPLE_MIN));
-        if (rounded_i > PROD_W'(SAMPLE_MAX)) begin
-          wr_data[lane][rail].i <= SAMPLE_MAX;
-        end else if (rounded_i < PROD_W'(SAMPLE_MIN)) begin
-          wr_data[lane][rail].i <= SAMPLE_MIN;
-        end else begin
-          wr_data[lane][rail].i <= SAMPLE_W'(rounded_i);
-        end
-        if (rounded_q > PROD_W'(SAMPLE_MAX)) begin
-          wr_data[lane][rail].q <= SAMPLE_MAX;
-        end else if (rounded_q < PROD_W'(SAMPLE_MIN)) begin
-          wr_data[lane][rail].q <= SAMPLE_MIN;
-        end else begin
-          wr_data[lane][rail].q <= SAMPLE_W'(rounded_q);
-        end
-        sat_out[lane*RAILS+rail] <= sat_delay[MUL_LAT-1][lane*RAILS+rail] | clamp_i | clamp_q;
+        wr_data[lane][rail].i    = round_i[lane][rail];
+        wr_data[lane][rail].q    = round_q[lane][rail];
+        sat_out[lane*RAILS+rail] = round_sat[lane][rail];
       end
     end
   end
-
-  assign wr_valid = valid_delay[LATENCY-1];
-  assign wr_tau = tau_delay[LATENCY-1];
 
   // Descriptor of the transform being written
   assign window_start = wr_valid && (wr_tau == '0);
-  assign window_end = wr_valid && (wr_tau == TAU_W'(HALF_POINTS - 1));
+  assign window_end   = wr_valid && (wr_tau == TAU_W'(HALF_POINTS - 1));
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -18,24 +18,19 @@ module mrs_doppler_tw
   localparam int unsigned SPAN_LOG = FFT_STAGES - 1 - STAGE;
   localparam int unsigned INDEX_SHIFT = STAGE - 1;
   localparam int unsigned LOOKAHEAD = 2;
-  localparam int unsigned MUL_LAT = 3;
-  localparam int unsigned LATENCY = MUL_LAT + 1;
-  localparam int unsigned PROD_W = DATA_W + TWIDDLE_W + 1;
 
   logic        [        TAU_W-1:0] tau_ahead;
   logic        [     SPAN_LOG-1:0] offset;
   logic                            block_bit;
-  logic        [TWIDDLE_IDX_W-1:0] index        [  RAILS];
-  logic        [TWIDDLE_IDX_W-1:0] index_q      [  RAILS];
-  logic signed [    TWIDDLE_W-1:0] rom_cos      [  RAILS];
-  logic signed [    TWIDDLE_W-1:0] rom_sin      [  RAILS];
-  logic signed [    TWIDDLE_W-1:0] twiddle_cos_q[  RAILS];
-  logic signed [    TWIDDLE_W-1:0] twiddle_sin_q[  RAILS];
-  logic signed [       PROD_W-1:0] prod_i       [  LANES] [RAILS];
-  logic signed [       PROD_W-1:0] prod_q       [  LANES] [RAILS];
-  logic        [      LATENCY-1:0] valid_delay;
-  logic        [        TAU_W-1:0] tau_delay    [LATENCY];
-  logic        [  LANES*RAILS-1:0] sat_delay    [MUL_LAT];
+  logic        [TWIDDLE_IDX_W-1:0] index        [RAILS];
+  logic        [TWIDDLE_IDX_W-1:0] index_q      [RAILS];
+  logic signed [    TWIDDLE_W-1:0] rom_cos      [RAILS];
+  logic signed [    TWIDDLE_W-1:0] rom_sin      [RAILS];
+  logic signed [    TWIDDLE_W-1:0] twiddle_cos_q[RAILS];
+  logic signed [    TWIDDLE_W-1:0] twiddle_sin_q[RAILS];
+  logic signed [       DATA_W-1:0] round_i      [LANES] [RAILS];
+  logic signed [       DATA_W-1:0] round_q      [LANES] [RAILS];
+  logic                            round_sat    [LANES] [RAILS];
 
   // Twiddle index two samples ahead, so the table output meets its sample
   assign tau_ahead = in_tau + TAU_W'(LOOKAHEAD);
@@ -68,70 +63,34 @@ module mrs_doppler_tw
     twiddle_sin_q <= rom_sin;
   end
 
-  // Rotate every sample
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
-    for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
-      mrs_cmul #(
-        .A_W(DATA_W),
-        .B_W(TWIDDLE_W)
-      ) u_cmul (
-        .clk (clk),
-        .en  (1'b1),
-        .a_re(in_data[lane][rail].i),
-        .a_im(in_data[lane][rail].q),
-        .b_re(twiddle_cos_q[rail]),
-        .b_im(twiddle_sin_q[rail]),
-        .p_re(prod_i[lane][rail]),
-        .p_im(prod_q[lane][rail])
-      );
-    end
-  end
+  // Rotate every sample, round and clamp
+  mrs_doppler_round #(
+    .COEF_W(TWIDDLE_W),
+    .SHIFT (TWIDDLE_FRAC),
+    .OUT_W (DATA_W)
+  ) u_round (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_tau   (in_tau),
+    .in_data  (in_data),
+    .coef_re  (twiddle_cos_q),
+    .coef_im  (twiddle_sin_q),
+    .out_valid(out_valid),
+    .out_tau  (out_tau),
+    .out_i    (round_i),
+    .out_q    (round_q),
+    .out_sat  (round_sat)
+  );
 
-  // Carry timing and saturation history past the multiplier
-  always_ff @(posedge clk) begin
+  always_comb begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int rail = 0; rail < RAILS; rail++) begin
-        sat_delay[0][lane*RAILS+rail] <= in_data[lane][rail].sat;
-      end
-    end
-    for (int stage = 1; stage < MUL_LAT; stage++) begin
-      sat_delay[stage] <= sat_delay[stage-1];
-    end
-    tau_delay[0] <= in_tau;
-    for (int stage = 1; stage < LATENCY; stage++) begin
-      tau_delay[stage] <= tau_delay[stage-1];
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      valid_delay <= '0;
-    end else begin
-      valid_delay <= LATENCY'({valid_delay, in_valid});
-    end
-  end
-
-  // Round off the twiddle fraction and clamp
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int rail = 0; rail < RAILS; rail++) begin
-        logic signed [PROD_W-1:0] rounded_i;
-        logic signed [PROD_W-1:0] rounded_q;
-        mrs_clamp_t               clamp_i;
-        mrs_clamp_t               clamp_q;
-        rounded_i = (prod_i[lane][rail] + PROD_W'(1 << (TWIDDLE_FRAC - 1))) >>> TWIDDLE_FRAC;
-        rounded_q = (prod_q[lane][rail] + PROD_W'(1 << (TWIDDLE_FRAC - 1))) >>> TWIDDLE_FRAC;
-        clamp_i   = clamp_data(48'(rounded_i));
-        clamp_q   = clamp_data(48'(rounded_q));
-        out_data[lane][rail].i <= clamp_i.value;
-        out_data[lane][rail].q <= clamp_q.value;
-        out_data[lane][rail].sat <= sat_delay[MUL_LAT-1][lane*RAILS+rail]
-                                  | clamp_i.clamped | clamp_q.clamped;
+        out_data[lane][rail].i   = round_i[lane][rail];
+        out_data[lane][rail].q   = round_q[lane][rail];
+        out_data[lane][rail].sat = round_sat[lane][rail];
       end
     end
   end
-
-  assign out_valid = valid_delay[LATENCY-1];
-  assign out_tau   = tau_delay[LATENCY-1];
 
 endmodule
