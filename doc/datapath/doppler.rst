@@ -171,6 +171,10 @@ The rotation is ``e = (er, ei) = (cos, -sin)``. Both parts lie between -65536 an
 The shift of 20 removes the 16 fraction bits of ``e`` and the 4 guard bits. When
 ``theta`` is zero, ``e`` is (65536, 0) and ``y`` is ``z`` rounded to 16 bits.
 
+The same multiply, round and clamp block (``mrs_doppler_round``) forms this
+product and the twiddle rotation of the FFT. Only the shift and the clamp width
+differ, and both take four cycles.
+
 Events
 ~~~~~~
 
