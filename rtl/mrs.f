@@ -17,6 +17,7 @@ rtl/common/mrs_fifo.sv
 rtl/common/mrs_reset_reg.sv
 rtl/common/mrs_cmul.sv
 rtl/common/mrs_div.sv
+rtl/common/mrs_log2.sv
 rtl/common/fakeram7_256x32.sv
 rtl/common/fakeram_256x64.sv
 rtl/common/fakeram_512x8.sv

@@ -45,14 +45,14 @@ module mrs_bf_snr
   assign noise_exp  = in_noise[NCI_W-1-:NCI_EXP_W];
   assign noise_base = {noise_exp != '0, in_noise[NCI_MANT_W-1:0]};
 
-  mrs_bf_log2 #(
+  mrs_log2 #(
     .IN_W(POWER_W)
   ) u_power_log (
     .value(in_power),
     .log2 (power_log)
   );
 
-  mrs_bf_log2 #(
+  mrs_log2 #(
     .IN_W(NCI_MANT_W + 1)
   ) u_noise_log (
     .value(noise_base),

@@ -1,5 +1,4 @@
 rtl/cfar/mrs_cfar_decode.sv
-rtl/cfar/mrs_cfar_log2.sv
 rtl/cfar/mrs_cfar_popcount.sv
 rtl/cfar/mrs_cfar_csa.sv
 rtl/cfar/mrs_cfar_mul.sv

@@ -200,10 +200,20 @@ module mrs_cfar_detect
 
   assign stat_power = LIN_W'(stat_sig) << stat_shift;
 
-  mrs_cfar_log2 u_cell_log (
-    .entry(early_q[EARLY-1].cell_entry),
-    .log2 (cell_log)
+  // Log of the cell, 16 for each place of shift above that of the significand
+  localparam int unsigned LOG_FRAC_W = 4;
+  localparam int unsigned SIG_LOG_W = $clog2(SIG_W) + LOG_FRAC_W + 1;
+
+  logic [SIG_LOG_W-1:0] cell_sig_log;
+
+  mrs_log2 #(
+    .IN_W(SIG_W)
+  ) u_cell_log (
+    .value(cell_sig),
+    .log2 (cell_sig_log)
   );
+
+  assign cell_log = LOG_W'(cell_sig_log) + LOG_W'({cell_shift, LOG_FRAC_W'(0)});
 
   always_ff @(posedge clk) begin
     base_q               <= os_mode ? SUM_W'(stat_power) : train_sum;
@@ -297,11 +307,27 @@ module mrs_cfar_detect
     noise_cell_log_q <= shift_log_q;
   end
 
-  // SNR
-  mrs_cfar_log2 u_noise_log (
-    .entry(noise_q),
-    .log2 (noise_log)
+  // Log of the noise entry
+  logic [    SIG_W-1:0] noise_sig;
+  logic [  SHIFT_W-1:0] noise_shift;
+  logic [SIG_LOG_W-1:0] noise_sig_log;
+
+  mrs_cfar_decode u_noise_decode (
+    .entry      (noise_q),
+    .significand(noise_sig),
+    .shift      (noise_shift)
   );
+
+  mrs_log2 #(
+    .IN_W(SIG_W)
+  ) u_noise_log (
+    .value(noise_sig),
+    .log2 (noise_sig_log)
+  );
+
+  assign noise_log = LOG_W'(noise_sig_log) + LOG_W'({noise_shift, LOG_FRAC_W'(0)});
+
+  // SNR
 
   always_ff @(posedge clk) begin
     noise_log_q       <= noise_log;

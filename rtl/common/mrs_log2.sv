@@ -1,11 +1,13 @@
-// Log2 of an unsigned integer with four fraction bits
+// Log2 with four fraction bits
 
-module mrs_bf_log2 #(
+module mrs_log2 #(
   parameter int unsigned IN_W = 32,
   localparam int unsigned POS_W = $clog2(IN_W),
   localparam int unsigned FRAC_IDX_W = 5,
-  localparam int unsigned SNR_FRAC_W = 4,
-  localparam int unsigned LOG_W = POS_W + SNR_FRAC_W + 1
+  localparam int unsigned LOG_FRAC_W = 4,
+  localparam int unsigned LOG_W = POS_W + LOG_FRAC_W + 1,
+  localparam int unsigned PAD_W = IN_W + FRAC_IDX_W,
+  localparam int unsigned PAD_POS_W = $clog2(PAD_W)
 ) (
   input  logic [ IN_W-1:0] value,
   output logic [LOG_W-1:0] log2
@@ -48,6 +50,7 @@ module mrs_bf_log2 #(
   };
 
   logic [     POS_W-1:0] position;
+  logic [     PAD_W-1:0] padded;
   logic [FRAC_IDX_W-1:0] fraction;
 
   // Find the leading one
@@ -61,9 +64,9 @@ module mrs_bf_log2 #(
   end
 
   // Take the five bits below it, with zeros below bit 0
-  assign fraction = FRAC_IDX_W'(({value, FRAC_IDX_W'(0)} << (POS_W'(IN_W - 1) - position))
-                                >> (IN_W - 1));
+  assign padded = {value, FRAC_IDX_W'(0)};
+  assign fraction = padded[PAD_POS_W'(position)+:FRAC_IDX_W];
 
-  assign log2 = (value == '0) ? '0 : {1'b0, position, SNR_FRAC_W'(0)} + LOG_W'(FRACTION[fraction]);
+  assign log2 = (value == '0) ? '0 : {1'b0, position, LOG_FRAC_W'(0)} + LOG_W'(FRACTION[fraction]);
 
 endmodule
