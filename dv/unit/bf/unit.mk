@@ -12,7 +12,7 @@ BF_GEN   := dv/unit/bf/bf_cases.py dv/unit/bf/bf_model.py
 
 UNIT_TESTS += test-bf
 
-.PHONY: test-bf
+.PHONY: test-bf test-bf-log2
 
 $(BF_SIM): $(BF_SRCS) dv/unit/bf/unit.mk
 	@echo "== bf: build"
@@ -28,3 +28,22 @@ test-bf: $(BF_SIM) $(BF_BUILD)/vectors/params.txt
 	$(BF_SIM) +dir=$(BF_BUILD)/vectors $(VL_RUN)
 	@echo "== bf: double-precision checks"
 	$(PYTHON) dv/unit/bf/bf_check.py $(BF_BUILD)/vectors
+
+# Log2 table of the SNR against the model, both widths in use
+BF_LOG2_SIM  := $(BF_BUILD)/log2_obj/Vtb_log2
+BF_LOG2_SRCS := rtl/common/mrs_log2.sv dv/unit/bf/tb_log2.sv
+
+$(BF_LOG2_SIM): $(BF_LOG2_SRCS) dv/unit/bf/unit.mk
+	@echo "== bf: log2 build"
+	@mkdir -p $(BF_BUILD)
+	$(VERILATOR) $(VL_SIM) --top-module tb_log2 -Mdir $(BF_BUILD)/log2_obj $(BF_LOG2_SRCS)
+
+$(BF_BUILD)/log2/log2.txt: dv/unit/bf/log2_cases.py dv/unit/bf/bf_model.py
+	@echo "== bf: log2 values and expected logs"
+	$(PYTHON) dv/unit/bf/log2_cases.py $(BF_BUILD)/log2
+
+test-bf-log2: $(BF_LOG2_SIM) $(BF_BUILD)/log2/log2.txt
+	@echo "== bf: log2 run"
+	$(BF_LOG2_SIM) +dir=$(BF_BUILD)/log2 $(VL_RUN)
+
+test-bf: test-bf-log2
