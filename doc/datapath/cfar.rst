@@ -146,6 +146,10 @@ The table holds ``T(f) = round(16 * log2(1 + f / 32))``:
 The detection's SNR is ``L(x) - L(y)`` with ``y`` the noise estimate entry,
 clamped to 0 to 511. It is in log2 units with 4 fraction bits.
 
+The unit takes ``L`` of the 12-bit significand (``m``, with 2048 added when
+``e`` > 0) and adds ``16 * (e - 1)`` when ``e`` > 0, which gives the same value.
+The log block and its table are shared with the beamformer.
+
 Detection list
 ~~~~~~~~~~~~~~
 
