@@ -6,7 +6,7 @@ module mrs_log2 #(
   localparam int unsigned FRAC_IDX_W = 5,
   localparam int unsigned LOG_FRAC_W = 4,
   localparam int unsigned LOG_W = POS_W + LOG_FRAC_W + 1,
-  localparam int unsigned PAD_W = IN_W + FRAC_IDX_W,
+  localparam int unsigned PAD_W = 2 ** POS_W + FRAC_IDX_W,
   localparam int unsigned PAD_POS_W = $clog2(PAD_W)
 ) (
   input  logic [ IN_W-1:0] value,
@@ -63,8 +63,9 @@ module mrs_log2 #(
     end
   end
 
-  // Take the five bits below it, with zeros below bit 0
-  assign padded = {value, FRAC_IDX_W'(0)};
+  // Take the five bits below it, with zeros below bit 0. Zeros above the value
+  // keep the read in range for positions that never occur.
+  assign padded = PAD_W'({value, FRAC_IDX_W'(0)});
   assign fraction = padded[PAD_POS_W'(position)+:FRAC_IDX_W];
 
   assign log2 = (value == '0) ? '0 : {1'b0, position, LOG_FRAC_W'(0)} + LOG_W'(FRACTION[fraction]);
