@@ -16,8 +16,8 @@ module mrs_dml1
 
   localparam int unsigned RES_DEPTH = 4;
   localparam int unsigned CREDIT_W = 3;
-  localparam int unsigned R_DELAY = 23;
-  localparam int unsigned P_DELAY = R_DELAY + 4;
+  localparam int unsigned R_DELAY = 24;
+  localparam int unsigned P_DELAY = R_DELAY + POWER_LAT;
   localparam int unsigned SHIFT_W = 4;
   localparam int unsigned CAP_W = 13;
 
@@ -106,9 +106,12 @@ module mrs_dml1
     end
   end
 
-  // Normalize the row into the sweep registers as the sweep starts
+  // Normalize the row into the sweep registers one cycle after the sweep
+  // starts, as the quadrant step first reads them. No element enters while a
+  // row waits, so the row buffer still holds the row in that cycle.
   logic signed [ NORM_W-1:0] x_i        [ROW_LEN];
   logic signed [ NORM_W-1:0] x_q        [ROW_LEN];
+  logic                      load_x;
   logic                      shift_down;
   logic        [SHIFT_W-1:0] shift_up;
   logic        [SHIFT_W-1:0] shift_dn;
@@ -117,9 +120,17 @@ module mrs_dml1
   assign shift_up   = SHIFT_W'(bexp);
   assign shift_dn   = SHIFT_W'(-bexp);
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load_x <= 1'b0;
+    end else begin
+      load_x <= take;
+    end
+  end
+
   for (genvar m = 0; m < ROW_LEN; m++) begin : g_norm
     always_ff @(posedge clk) begin
-      if (take) begin
+      if (load_x) begin
         if (shift_down) begin
           x_i[m] <= NORM_W'(signed'(raw_i[m]) >>> shift_dn);
           x_q[m] <= NORM_W'(signed'(raw_q[m]) >>> shift_dn);
@@ -132,8 +143,8 @@ module mrs_dml1
   end
 
   // Vector index and slot follow the data to the product. A product leaves the
-  // tree 23 cycles after its address: the quadrant bank read, the quadrant
-  // step, 14 micro-rotations, six tree levels and the rounding.
+  // tree 24 cycles after its address: the quadrant bank read and its register,
+  // the quadrant step, 14 micro-rotations, six tree levels and the rounding.
   logic                  addr_valid;
   logic [   STEER_W-1:0] addr_index;
   logic [DML_SLOT_W-1:0] addr_slot;
@@ -170,8 +181,8 @@ module mrs_dml1
   end
 
   // Direction banks
-  logic [        1:0][ROW_LEN-1:0] quad_bits;
-  logic [N_MICRO-1:0][ROW_LEN-1:0] dir_bits;
+  logic [DIR_COPIES-1:0][        1:0][ROW_LEN-1:0] quad_bits;
+  logic [DIR_COPIES-1:0][N_MICRO-1:0][ROW_LEN-1:0] dir_bits;
 
   mrs_dml_dirtab u_dirtab (
     .clk      (clk),
@@ -188,17 +199,22 @@ module mrs_dml1
   logic [ROW_LEN-1:0][CORDIC_W-1:0] rot_q;
 
   for (genvar m = 0; m < ROW_LEN; m++) begin : g_rot
-    logic [N_MICRO-1:0] dir;
+    logic [DIR_COPIES-1:0][        1:0] quad;
+    logic [DIR_COPIES-1:0][N_MICRO-1:0] dir;
 
-    for (genvar i = 0; i < N_MICRO; i++) begin : g_bit
-      assign dir[i] = dir_bits[i][m];
+    for (genvar c = 0; c < DIR_COPIES; c++) begin : g_copy
+      assign quad[c] = {quad_bits[c][1][m], quad_bits[c][0][m]};
+
+      for (genvar i = 0; i < N_MICRO; i++) begin : g_bit
+        assign dir[c][i] = dir_bits[c][i][m];
+      end
     end
 
     mrs_dml_cordic u_cordic (
       .clk  (clk),
       .x_i  (x_i[m]),
       .x_q  (x_q[m]),
-      .quad ({quad_bits[1][m], quad_bits[0][m]}),
+      .quad (quad),
       .dir  (dir),
       .out_i(rot_i[m]),
       .out_q(rot_q[m])

@@ -2,12 +2,16 @@
 
 module mrs_dml1_chk
   import mrs_pkg::*;
+  import mrs_dml_pkg::*;
 #(
   parameter int unsigned RES_DEPTH = 4
 ) (
   input logic                         clk,
   input logic                         rst_n,
   input logic                         take,
+  input logic                         elem_accept,
+  input logic                         load_x,
+  input logic          [  BEXP_W-1:0] bexp,
   input logic                         sweep_on,
   input logic          [ STEER_W-1:0] sweep_index,
   input logic          [         2:0] outstanding,
@@ -41,6 +45,14 @@ module mrs_dml1_chk
   assert property (@(posedge clk) disable iff (!rst_n) done |-> res_in_ready);
   a_outstanding :
   assert property (@(posedge clk) disable iff (!rst_n) outstanding <= 3'(RES_DEPTH));
+
+  // The sweep registers load a cycle after the start, from a row that is still held
+  a_row_held :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> !elem_accept);
+  a_load_after_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |=> load_x);
+  a_bexp_held :
+  assert property (@(posedge clk) disable iff (!rst_n) load_x |-> $stable(bexp));
 
   // A sweep is 256 vectors in order
   logic               was_live;

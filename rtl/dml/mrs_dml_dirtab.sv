@@ -4,13 +4,13 @@ module mrs_dml_dirtab
   import mrs_pkg::*;
   import mrs_dml_pkg::*;
 (
-  input  logic                                      clk,
-  input  logic                                      rst_n,
-         mrs_tbl_if.unit                            tbl,
-  input  logic                                      rd_valid,
-  input  logic           [STEER_W-1:0]              rd_index,
-  output logic           [        1:0][ROW_LEN-1:0] quad_bits,
-  output logic           [N_MICRO-1:0][ROW_LEN-1:0] dir_bits
+  input  logic                                                      clk,
+  input  logic                                                      rst_n,
+         mrs_tbl_if.unit                                            tbl,
+  input  logic                                                      rd_valid,
+  input  logic           [   STEER_W-1:0]                           rd_index,
+  output logic           [DIR_COPIES-1:0][        1:0][ROW_LEN-1:0] quad_bits,
+  output logic           [DIR_COPIES-1:0][N_MICRO-1:0][ROW_LEN-1:0] dir_bits
 );
 
   localparam int unsigned HALF_W = ROW_LEN / 2;
@@ -34,15 +34,15 @@ module mrs_dml_dirtab
     end
   end
 
-  // Bank p is read p cycles after the quadrant banks and registered, to keep
-  // the macro output off the adder of the CORDIC stage that consumes it.
-  logic               rd_valid_d[N_MICRO];
-  logic [STEER_W-1:0] rd_index_d[N_MICRO];
+  // Bank p is read p + 1 cycles after the quadrant banks. Every bank word is
+  // registered in DIR_COPIES copies, to keep the macro off the CORDIC fan-out.
+  logic               rd_valid_d[N_MICRO+1];
+  logic [STEER_W-1:0] rd_index_d[N_MICRO+1];
 
   assign rd_valid_d[0] = rd_valid;
   assign rd_index_d[0] = rd_index;
 
-  for (genvar d = 0; d < N_MICRO - 1; d++) begin : g_delay
+  for (genvar d = 0; d < N_MICRO; d++) begin : g_delay
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         rd_valid_d[d+1] <= 1'b0;
@@ -58,7 +58,7 @@ module mrs_dml_dirtab
 
   // One bank per bit plane
   for (genvar p = 0; p < DIR_PLANES; p++) begin : g_bank
-    localparam int unsigned DELAY = (p < N_MICRO) ? p : 0;
+    localparam int unsigned DELAY = (p < N_MICRO) ? p + 1 : 0;
 
     logic               wr_this;
     logic               en;
@@ -81,12 +81,20 @@ module mrs_dml_dirtab
       .rdata(rdata)
     );
 
-    if (p < N_MICRO) begin : g_micro
+    // Register one copy per rotator rail, so that each bit drives about 20
+    // loads. The copies are kept, because synthesis joins equal registers.
+    for (genvar c = 0; c < DIR_COPIES; c++) begin : g_copy
+      (* keep *) logic [ROW_LEN-1:0] word_q;
+
       always_ff @(posedge clk) begin
-        dir_bits[p] <= rdata;
+        word_q <= rdata;
       end
-    end else begin : g_quad
-      assign quad_bits[p-N_MICRO] = rdata;
+
+      if (p < N_MICRO) begin : g_micro
+        assign dir_bits[c][p] = word_q;
+      end else begin : g_quad
+        assign quad_bits[c][p-N_MICRO] = word_q;
+      end
     end
   end
 

@@ -17,8 +17,8 @@ module mrs_dml_lane
   output logic                             red_valid
 );
 
-  localparam int unsigned DEPTH = 14;
-  localparam int unsigned P_STAGE = 4;
+  localparam int unsigned DEPTH = 15;
+  localparam int unsigned P_STAGE = POWER_LAT;
   localparam int unsigned HALF_W = 16;
   localparam int unsigned HI_P_W = SIGMA_W - HALF_W + GAIN_W;
   localparam int unsigned LO_P_W = HALF_W + GAIN_W;
@@ -111,8 +111,9 @@ module mrs_dml_lane
   logic signed [  W_W-1:0] w;
 
   mrs_dml_mul #(
-    .A_W(DML_R_W),
-    .B_W(DML_R_W)
+    .A_W       (DML_R_W),
+    .B_W       (DML_R_W),
+    .SUM_STAGES(2)
   ) u_mul_i (
     .clk(clk),
     .a  (r_row.i),
@@ -121,8 +122,9 @@ module mrs_dml_lane
   );
 
   mrs_dml_mul #(
-    .A_W(DML_R_W),
-    .B_W(DML_R_W)
+    .A_W       (DML_R_W),
+    .B_W       (DML_R_W),
+    .SUM_STAGES(2)
   ) u_mul_q (
     .clk(clk),
     .a  (r_row.q),
@@ -144,7 +146,8 @@ module mrs_dml_lane
   logic [DML_P_W-1:0] p_b;
   logic [DML_P_W-1:0] p_pend;
   logic [DML_P_W-1:0] p_row;
-  logic [SIGMA_W-1:0] p_sum  [4];
+  logic [SIGMA_W-1:0] p_sum;
+  logic [SIGMA_W-1:0] p_sum_q;
 
   always_ff @(posedge clk) begin
     p_b <= bcast_p[ctl_q[P_STAGE].pair_sel];
@@ -156,11 +159,19 @@ module mrs_dml_lane
     end
   end
 
+  mrs_dml_wadd #(
+    .W   (SIGMA_W),
+    .LO_W(SIGMA_W / 2)
+  ) u_p_sum (
+    .clk(clk),
+    .a  (SIGMA_W'(p_row)),
+    .b  (SIGMA_W'(p_b)),
+    .s  (p_sum)
+  );
+
+  // Wait for the cross term
   always_ff @(posedge clk) begin
-    p_sum[0] <= SIGMA_W'(p_row) + SIGMA_W'(p_b);
-    p_sum[1] <= p_sum[0];
-    p_sum[2] <= p_sum[1];
-    p_sum[3] <= p_sum[2];
+    p_sum_q <= p_sum;
   end
 
   // Pair fit before the gain
@@ -173,7 +184,7 @@ module mrs_dml_lane
     .SUB (1'b1)
   ) u_sigma (
     .clk(clk),
-    .a  (signed'(SIGMA_RAW_W'(p_sum[3]))),
+    .a  (signed'(SIGMA_RAW_W'(p_sum_q))),
     .b  (w >>> 1),
     .s  (sigma_raw)
   );
@@ -189,8 +200,8 @@ module mrs_dml_lane
   logic [COST_W-1:0] cost;
 
   always_ff @(posedge clk) begin
-    gain_hi <= HI_P_W'(sigma[SIGMA_W-1:HALF_W]) * HI_P_W'(gain_q[12]);
-    gain_lo <= LO_P_W'(sigma[HALF_W-1:0]) * LO_P_W'(gain_q[12]);
+    gain_hi <= HI_P_W'(sigma[SIGMA_W-1:HALF_W]) * HI_P_W'(gain_q[13]);
+    gain_lo <= LO_P_W'(sigma[HALF_W-1:0]) * LO_P_W'(gain_q[13]);
   end
 
   assign cost_sum = ((COST_W + 1)'(gain_hi[SAT_BIT-1:0]) << (HALF_W - GAIN_FRAC))

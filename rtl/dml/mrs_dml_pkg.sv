@@ -15,6 +15,7 @@ package mrs_dml_pkg;
   localparam int unsigned TREE_LEVELS = 6;
   localparam int unsigned TREE_W = CORDIC_W + TREE_LEVELS;
   localparam int unsigned ROUND_SHIFT = GUARD + TREE_LEVELS;
+  localparam int unsigned DIR_COPIES = 2;
 
   // Block exponent, signed, -4 to 15
   localparam int unsigned BEXP_W = 5;
@@ -31,6 +32,7 @@ package mrs_dml_pkg;
   localparam logic [KSQ_W-1:0] KSQ = 17'd88861;
   localparam int unsigned KSQ_CHUNK = 13;
   localparam int unsigned KSQ_SHIFT = 23;
+  localparam int unsigned POWER_LAT = 6;
 
   // Thresholds
   localparam int unsigned TAU_W = 16;
