@@ -201,6 +201,11 @@ the even word first and the odd word next, as the auto-increment of
 ``TBL_INDEX`` does. Bit plane ``p`` = 0 to 13 is the bank of micro-rotation
 ``p``, and planes 14 and 15 form the quadrant bank.
 
+The bank of micro-rotation ``p`` is read ``p + 1`` cycles after the quadrant
+bank, and every word read is registered before the rotators in two copies. One
+copy steers the ``A`` values of the 64 rotators and the other the ``B`` values,
+so that each register bit drives about 20 loads.
+
 Scalar product and power
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -213,7 +218,11 @@ in 18 signed bits, and its power is
 
 ``P_s = (r_I^2 >> 2) + (r_Q^2 >> 2)``.
 
-One ``r_s`` is produced per cycle, in the order ``s`` = 0 to 255.
+One ``r_s`` is produced per cycle, in the order ``s`` = 0 to 255. The power
+takes six cycles: four for the squares and two for their sum. The wide sums of
+the power, of the products in a DML2 lane and of ``P_a + P_c`` there add their
+low half in one cycle and their high half with the registered carry in the
+next.
 
 Argmax and refinement
 ~~~~~~~~~~~~~~~~~~~~~
@@ -511,7 +520,7 @@ Throughput
 ~~~~~~~~~~
 
 DML1 takes 256 cycles per detection when rows arrive back to back, and a
-result leaves it 317 cycles after the row's last element when it is idle. DML2
-takes 1,024 cycles per request when requests queue up, and 1,078 cycles from a
+result leaves it 320 cycles after the row's last element when it is idle. DML2
+takes 1,024 cycles per request when requests queue up, and 1,079 cycles from a
 request to its result when it is idle. Up to seven requested detections can
 wait for DML2 while DML1 sweeps the next one.
