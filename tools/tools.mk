@@ -11,10 +11,11 @@ include syn/asap7.mk
 
 .PHONY: synth synth-unit
 
-# Design read whole; refuses latches, loops and undriven or multiply driven nets
+# Design read whole; refuses latches, loops and undriven or multiply driven nets.
+# The macro models only declare the library cells (--ours), and are not judged.
 elab:
 	@echo "== elab: gatesyn lint"
-	$(GATESYN) lint --top $(TOP) --rules chip --no-latches -f $(RTL_F)
+	$(GATESYN) lint --top $(TOP) --rules chip --no-latches $(addprefix --ours ,$(RTL_MACROS)) -f $(RTL_F)
 	@echo "== elab: done"
 
 # Synthesis at the slow corner, logged with gatesyn's own notes
