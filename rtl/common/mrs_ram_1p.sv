@@ -63,6 +63,25 @@ module mrs_ram_1p #(
   if (KIND == 0) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] read_word;
+
+    // Read zeros past the last word of a depth that is not a power of two, so that
+    // the netlist never depends on a read outside the array
+    if (DEPTH == 2 ** ADDR_W) begin : g_full
+      assign read_word = mem[addr];
+    end else begin : g_partial
+      logic [WIDTH-1:0] words[2**ADDR_W];
+
+      for (genvar i = 0; i < 2 ** ADDR_W; i++) begin : g_word
+        if (i < DEPTH) begin : g_used
+          assign words[i] = mem[i];
+        end else begin : g_spare
+          assign words[i] = '0;
+        end
+      end
+
+      assign read_word = words[addr];
+    end
 
     // Read or write, one access per cycle, read data after one cycle
     always_ff @(posedge clk) begin
@@ -70,7 +89,7 @@ module mrs_ram_1p #(
         if (we) begin
           mem[addr] <= wdata;
         end else begin
-          rdata <= mem[addr];
+          rdata <= read_word;
         end
       end
     end

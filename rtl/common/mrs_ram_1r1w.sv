@@ -18,6 +18,7 @@ module mrs_ram_1r1w #(
   if (DEPTH * WIDTH <= 4096) begin : g_flops
 
     logic [WIDTH-1:0] mem[DEPTH];
+    logic [WIDTH-1:0] read_word;
 
     // Write port
     always_ff @(posedge clk) begin
@@ -26,10 +27,28 @@ module mrs_ram_1r1w #(
       end
     end
 
+    // Read zeros past the last word of a depth that is not a power of two, so that
+    // the netlist never depends on a read outside the array
+    if (DEPTH == 2 ** ADDR_W) begin : g_full
+      assign read_word = mem[raddr];
+    end else begin : g_partial
+      logic [WIDTH-1:0] words[2**ADDR_W];
+
+      for (genvar i = 0; i < 2 ** ADDR_W; i++) begin : g_word
+        if (i < DEPTH) begin : g_used
+          assign words[i] = mem[i];
+        end else begin : g_spare
+          assign words[i] = '0;
+        end
+      end
+
+      assign read_word = words[raddr];
+    end
+
     // Read port; a read of the address being written returns the old word
     always_ff @(posedge clk) begin
       if (re) begin
-        rdata <= mem[raddr];
+        rdata <= read_word;
       end
     end
 
