@@ -18,10 +18,6 @@ rtl/common/mrs_reset_reg.sv
 rtl/common/mrs_cmul.sv
 rtl/common/mrs_div.sv
 rtl/common/mrs_log2.sv
-rtl/common/fakeram7_256x32.sv
-rtl/common/fakeram_256x64.sv
-rtl/common/fakeram_512x8.sv
-rtl/common/fakeregfile_128x64.sv
 -f rtl/ctrl/ctrl.f
 -f rtl/ingest/ingest.f
 -f rtl/range_fft/range_fft.f

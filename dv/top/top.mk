@@ -14,7 +14,7 @@ TOP_SCENE_SRC   := dv/scenes/mrs_scene.py dv/scenes/mrs_dml_tables.py
 
 TOP_VL_FLAGS := --cc --exe --build -j $(TOP_JOBS) --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style rtl/lint/waivers.vlt \
-                -f $(RTL_F) -f $(ASSERT_F) --top-module $(TOP) \
+                -f $(MACROS_F) -f $(RTL_F) -f $(ASSERT_F) --top-module $(TOP) \
                 -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/harness)"
 TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP_SEED)
 
