@@ -2,11 +2,8 @@
 
 BF_BUILD := $(BUILD)/bf
 BF_SIM   := $(BF_BUILD)/obj/Vtb_bf
-BF_SRCS  := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
-            $(sort $(wildcard rtl/common/*.sv)) \
-            $(shell cat rtl/bf/bf.f) \
-            rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
-            rtl/assert/mrs_common_bind.sv $(shell cat rtl/bf/assert.f) \
+BF_SRCS  := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/bf/bf.f) \
+            $(ASSERT_SHARED) $(shell cat rtl/bf/assert.f) \
             dv/unit/bf/tb_bf.sv
 BF_GEN   := dv/unit/bf/bf_cases.py dv/unit/bf/bf_model.py
 

@@ -2,11 +2,8 @@
 
 CFAR_BUILD := $(BUILD)/cfar
 CFAR_SIM   := $(CFAR_BUILD)/obj/Vtb_cfar
-CFAR_SRCS  := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
-              $(sort $(wildcard rtl/common/*.sv)) \
-              $(shell cat rtl/cfar/cfar.f) \
-              rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
-              rtl/assert/mrs_common_bind.sv $(shell cat rtl/cfar/assert.f) \
+CFAR_SRCS  := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/cfar/cfar.f) \
+              $(ASSERT_SHARED) $(shell cat rtl/cfar/assert.f) \
               dv/unit/cfar/tb_cfar.sv
 
 UNIT_TESTS += test-cfar

@@ -2,9 +2,9 @@
 
 CHAIN_BUILD := $(BUILD)/chain
 CHAIN_SIM   := $(CHAIN_BUILD)/Vtb_chain
-CHAIN_SRC   := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common/*.sv) \
+CHAIN_SRC   := $(RTL_SHARED) $(RTL_MACROS) \
                $(shell cat rtl/range_fft/range_fft.f) $(shell cat rtl/doppler/doppler.f) \
-               rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
+               $(ASSERT_SHARED) \
                $(shell cat rtl/range_fft/assert.f) $(shell cat rtl/doppler/assert.f) \
                dv/unit/chain/tb_chain.sv
 

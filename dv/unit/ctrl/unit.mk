@@ -4,10 +4,9 @@ UNIT_TESTS += test-ctrl
 
 CTRL_BUILD := $(BUILD)/ctrl
 CTRL_SEEDS := $(shell cat dv/tests/cases/ctrl_seeds.txt)
-CTRL_LINT_F := rtl/pkg/mrs_pkg.sv rtl/if/mrs_hs_if.sv rtl/if/mrs_stage_if.sv \
-               rtl/if/mrs_acq_if.sv rtl/if/mrs_cfg_if.sv rtl/if/mrs_tbl_if.sv \
-               rtl/if/mrs_evt_if.sv rtl/if/mrs_apb_if.sv -f rtl/ctrl/ctrl.f \
-               dv/unit/ctrl/mrs_ctrl_lint_top.sv
+CTRL_LINT_F := $(RTL_SHARED) $(shell cat rtl/ctrl/ctrl.f) dv/unit/ctrl/mrs_ctrl_lint_top.sv
+CTRL_SRCS   := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/ctrl/ctrl.f) \
+               $(ASSERT_SHARED) $(shell cat rtl/ctrl/assert.f) dv/unit/ctrl/tb_ctrl.sv
 
 .PHONY: lint-ctrl test-ctrl
 
@@ -16,10 +15,9 @@ lint-ctrl:
 	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(CTRL_LINT_F) --top-module mrs_ctrl_lint_top
 	$(SLANG) -q $(CTRL_LINT_F) --top mrs_ctrl_lint_top
 
-$(CTRL_BUILD)/Vtb_ctrl: rtl/ctrl/*.sv rtl/ctrl/*.f rtl/pkg/mrs_pkg.sv rtl/if/*.sv \
-                         rtl/common/mrs_reset_reg.sv dv/unit/ctrl/*
+$(CTRL_BUILD)/Vtb_ctrl: $(CTRL_SRCS) dv/unit/ctrl/*
 	@mkdir -p $(CTRL_BUILD)
-	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps -f dv/unit/ctrl/tb.f --top-module tb_ctrl \
+	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps +incdir+dv/unit/ctrl $(CTRL_SRCS) --top-module tb_ctrl \
 	  --Mdir $(CTRL_BUILD) -o Vtb_ctrl >$(CTRL_BUILD)/build.log 2>&1 || \
 	  (tail -40 $(CTRL_BUILD)/build.log; exit 1)
 

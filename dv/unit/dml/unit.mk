@@ -3,14 +3,8 @@
 DML_DIR   := dv/unit/dml
 DML_BUILD := $(BUILD)/dml
 DML_SIM   := $(DML_BUILD)/obj/tb_dml
-DML_SRC   := rtl/pkg/mrs_pkg.sv rtl/if/mrs_hs_if.sv rtl/if/mrs_stage_if.sv \
-             rtl/if/mrs_cfg_if.sv rtl/if/mrs_tbl_if.sv rtl/if/mrs_prod_if.sv \
-             rtl/common/mrs_ram_1p.sv rtl/common/mrs_ram_1r1w.sv rtl/common/mrs_fifo.sv \
-             rtl/common/mrs_cmul.sv rtl/common/mrs_div.sv \
-             $(sort $(wildcard rtl/common/fake*.sv)) \
-             $(shell cat rtl/dml/dml.f) \
-             rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
-             $(shell cat rtl/dml/assert.f) \
+DML_SRC   := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/dml/dml.f) \
+             $(ASSERT_SHARED) $(shell cat rtl/dml/assert.f) \
              $(DML_DIR)/tb_dml.sv
 DML_PY    := $(PYTHON) $(DML_DIR)/dml_scenes.py
 

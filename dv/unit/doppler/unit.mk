@@ -2,10 +2,8 @@
 
 DOPPLER_BUILD := $(BUILD)/doppler
 DOPPLER_SIM   := $(DOPPLER_BUILD)/Vtb_doppler
-DOPPLER_SRC   := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common/*.sv) \
-                 $(shell cat rtl/doppler/doppler.f) \
-                 rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
-                 $(shell cat rtl/doppler/assert.f) \
+DOPPLER_SRC   := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/doppler/doppler.f) \
+                 $(ASSERT_SHARED) $(shell cat rtl/doppler/assert.f) \
                  dv/unit/doppler/tb_doppler.sv
 
 UNIT_TESTS += test-doppler

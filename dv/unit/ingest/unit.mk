@@ -4,10 +4,8 @@ UNIT_TESTS += test-ingest
 
 INGEST_BUILD := $(BUILD)/ingest
 INGEST_DIR   := dv/unit/ingest
-INGEST_FILES := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common/*.sv) \
-                $(shell cat rtl/ingest/ingest.f) \
-                rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
-                $(shell cat rtl/ingest/assert.f) \
+INGEST_FILES := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/ingest/ingest.f) \
+                $(ASSERT_SHARED) $(shell cat rtl/ingest/assert.f) \
                 $(INGEST_DIR)/tb_ingest.sv
 
 .PHONY: test-ingest

@@ -3,11 +3,8 @@
 MEM_BUILD := $(BUILD)/mem
 MEM_SIM   := $(MEM_BUILD)/obj/Vtb_mem
 MEM_CASES := dv/tests/cases/mem_seeds.txt
-MEM_SRCS  := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
-             $(sort $(wildcard rtl/common/*.sv)) \
-             $(shell cat rtl/mem/mem.f) \
-             rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
-             rtl/assert/mrs_common_bind.sv $(shell cat rtl/mem/assert.f) \
+MEM_SRCS  := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/mem/mem.f) \
+             $(ASSERT_SHARED) $(shell cat rtl/mem/assert.f) \
              dv/unit/mem/mem_tb_pkg.sv dv/unit/mem/mem_axi_model.sv \
              dv/unit/mem/mem_wr_client.sv dv/unit/mem/mem_rd_client.sv \
              dv/unit/mem/tb_mem.sv
@@ -50,15 +47,6 @@ soak-mem: $(MEM_SIM)
 	  done; \
 	done
 
-# Lint of the engine alone, through a shell with flat ports
-MEM_LINT_SRCS := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
-                 $(sort $(wildcard rtl/common/*.sv)) $(shell cat rtl/mem/mem.f) \
-                 dv/unit/mem/mrs_mem_lint_top.sv
-MEM_LINT_CHKS := rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
-                 rtl/assert/mrs_common_bind.sv $(shell cat rtl/mem/assert.f)
-
+# Lint of the engine in its place in the top
 lint-mem:
-	@echo "== mem: lint"
-	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(MEM_LINT_SRCS) $(MEM_LINT_CHKS) \
-	  --top-module mrs_mem_lint_top
-	$(SLANG) -q $(MEM_LINT_SRCS) $(MEM_LINT_CHKS) --top mrs_mem_lint_top
+	$(call lint_unit,mem)

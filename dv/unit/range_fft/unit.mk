@@ -4,10 +4,8 @@ UNIT_TESTS += test-range_fft
 
 RANGE_FFT_BUILD := $(BUILD)/range_fft
 RANGE_FFT_DIR   := dv/unit/range_fft
-RANGE_FFT_FILES := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common/*.sv) \
-                   $(shell cat rtl/range_fft/range_fft.f) \
-                   rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
-                   $(shell cat rtl/range_fft/assert.f) \
+RANGE_FFT_FILES := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/range_fft/range_fft.f) \
+                   $(ASSERT_SHARED) $(shell cat rtl/range_fft/assert.f) \
                    $(RANGE_FFT_DIR)/tb_range_fft.sv
 
 .PHONY: test-range_fft

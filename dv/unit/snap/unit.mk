@@ -2,11 +2,8 @@
 
 SNAP_BUILD := $(BUILD)/snap
 SNAP_SIM   := $(SNAP_BUILD)/obj/Vtb_snap
-SNAP_SRCS  := rtl/pkg/mrs_pkg.sv $(sort $(wildcard rtl/if/*.sv)) \
-              $(sort $(wildcard rtl/common/*.sv)) \
-              $(shell cat rtl/snap/snap.f) \
-              rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv \
-              rtl/assert/mrs_common_bind.sv $(shell cat rtl/snap/assert.f) \
+SNAP_SRCS  := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/snap/snap.f) \
+              $(ASSERT_SHARED) $(shell cat rtl/snap/assert.f) \
               dv/unit/snap/tb_snap.sv
 SNAP_GEN   := dv/unit/snap/snap_cases.py dv/unit/snap/snap_model.py
 
