@@ -1,19 +1,16 @@
-# Control unit: lint of the unit alone and its testbench
+# Control unit: lint of the unit inside the top and its testbench
 
 UNIT_TESTS += test-ctrl
 
 CTRL_BUILD := $(BUILD)/ctrl
 CTRL_SEEDS := $(shell cat dv/tests/cases/ctrl_seeds.txt)
-CTRL_LINT_F := $(RTL_SHARED) $(shell cat rtl/ctrl/ctrl.f) dv/unit/ctrl/mrs_ctrl_lint_top.sv
 CTRL_SRCS   := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/ctrl/ctrl.f) \
                $(ASSERT_SHARED) $(shell cat rtl/ctrl/assert.f) dv/unit/ctrl/tb_ctrl.sv
 
 .PHONY: lint-ctrl test-ctrl
 
 lint-ctrl:
-	@echo "== lint-ctrl: verilator -Wall and slang"
-	$(VERILATOR) --lint-only -Wall rtl/lint/waivers.vlt $(CTRL_LINT_F) --top-module mrs_ctrl_lint_top
-	$(SLANG) -q $(CTRL_LINT_F) --top mrs_ctrl_lint_top
+	$(call lint_unit,ctrl)
 
 $(CTRL_BUILD)/Vtb_ctrl: $(CTRL_SRCS) dv/unit/ctrl/*
 	@mkdir -p $(CTRL_BUILD)
