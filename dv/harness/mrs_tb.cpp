@@ -257,6 +257,9 @@ void Testbench::cycle() {
   top_->eval();
   context_->timeInc(1);
   time_++;
+  if (settings_.progress && time_ % settings_.progress == 0)
+    std::printf("progress: cycle %" PRIu64 ", %" PRIu64 " beats taken, %u summaries, %u records checked\n",
+                time_, beats_accepted_, frames_done_, records_checked_);
   if (time_ - last_progress_ > settings_.watchdog) {
     char state[256];
     std::snprintf(state, sizeof state,

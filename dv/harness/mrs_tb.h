@@ -67,6 +67,7 @@ struct Settings {
   uint32_t consumer_interval = 200;
   uint32_t consumer_batch = 64;
   uint64_t watchdog = 400000;
+  uint64_t progress = 0;
   bool cube_check = false;
 };
 

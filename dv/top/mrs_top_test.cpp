@@ -421,8 +421,11 @@ void test_late_config(Testbench &tb, const Scene &scene) {
   quiet_checks(tb);
 }
 
-// One frame from a preloaded range cube: the latency run and the list overflow
-void test_preloaded(Testbench &tb, const Scene &scene, const std::string &dir, bool latency) {
+// One frame from a preloaded range cube: the latency runs and the list overflow
+enum class Preloaded { latency, latency_cap, overflow };
+
+void test_preloaded(Testbench &tb, const Scene &scene, const std::string &dir, Preloaded mode) {
+  const bool latency = mode != Preloaded::overflow;
   uint32_t cfg[MRS_CFG_WORDS] = {};
   for (const auto &entry : scene.configs.at(0)) cfg[(entry.first - MRS_REG_CFG_BASE) / 4] = entry.second;
   const uint64_t rc0 = cfg[MRS_CFG_RC_BASE0_LO] & 0xFFFFF000u;
@@ -462,6 +465,26 @@ void test_preloaded(Testbench &tb, const Scene &scene, const std::string &dir, b
     quiet_checks(tb);
     return;
   }
+  if (mode == Preloaded::latency_cap) {
+    // Count the records that wanted the two-target hypothesis, requested or capped
+    uint32_t wanted = 0, capped = 0;
+    uint32_t words[MRS_ENTRY_WORDS];
+    for (uint32_t k = 0; k + 1 < mrs_model_entry_count(tb.model()); k++) {
+      mrs_model_entry(tb.model(), k, words);
+      if ((words[0] >> 30) != 1) continue;
+      wanted += ((words[1] >> 26) & 1) | ((words[1] >> 27) & 1);
+      capped += (words[1] >> 27) & 1;
+    }
+    const uint32_t cap = cfg[MRS_CFG_DML_REQ_CAP] & 0x1FFF;
+    const uint32_t summary_flags = (summary_words[3] >> 16) & 0xFF;
+    std::printf("request cap %u: %u records wanted two targets, %u requested, %u refused by the cap\n",
+                cap, wanted, requests, capped);
+    check(tb, total > MRS_DET_MAX && (summary_words[1] & 0x1FFF) == MRS_DET_MAX,
+          "list overflow with " + std::to_string(MRS_DET_MAX) + " detections kept");
+    check(tb, wanted > cap && requests == cap && capped == wanted - cap,
+          "more records wanted two targets than the cap allows, and the cap was reached");
+    check(tb, (summary_flags & 0x60) == 0x60, "summary flags list overflow and request cap");
+  }
   std::printf("latency: last input sample at cycle %" PRIu64 ", last record and summary at %" PRIu64
               ", interrupt at %" PRIu64 "\n", last_sample, summary, interrupt);
   std::printf("latency: %" PRIu64 " cycles to the interrupt (target 5,000,000), %u records, "
@@ -480,6 +503,7 @@ int main(int argc, char **argv) {
   Settings settings;
   settings.cube_check = plusarg(argc, argv, "cube_check", "0") == "1";
   settings.watchdog = std::stoull(plusarg(argc, argv, "watchdog", "400000"));
+  settings.progress = std::stoull(plusarg(argc, argv, "progress", "0"));
   reset_cases = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "reset_cases", "5")));
   if (plusarg(argc, argv, "fast_memory", "0") == "1") {
     settings.aw_ready = settings.w_ready = settings.ar_ready = 1.0;
@@ -499,8 +523,12 @@ int main(int argc, char **argv) {
       {"errors", test_errors},         {"ring_full", test_ring_full}, {"stall", test_stall},
       {"resets", test_resets},         {"late_config", test_late_config},
   };
-  if (test == "latency" || test == "overflow") {
-    test_preloaded(tb, scene, dir, test == "latency");
+  if (test == "latency") {
+    test_preloaded(tb, scene, dir, Preloaded::latency);
+  } else if (test == "latency_cap") {
+    test_preloaded(tb, scene, dir, Preloaded::latency_cap);
+  } else if (test == "overflow") {
+    test_preloaded(tb, scene, dir, Preloaded::overflow);
   } else if (tests.count(test)) {
     tests.at(test)(tb, scene);
   } else {

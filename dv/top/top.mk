@@ -25,7 +25,7 @@ TOP_KNOWN_FAIL ?=
 
 TOP_TESTS += top-model $(addprefix top-,$(TOP_CI_TESTS))
 
-.PHONY: top-model top-model-full top-resets-all top-build top-latency top-overflow latency $(addprefix top-,$(TOP_CI_TESTS))
+.PHONY: top-model top-model-full top-resets-all top-build top-latency top-overflow latency top-latency_cap latency-cap $(addprefix top-,$(TOP_CI_TESTS))
 
 # Reference model library and its checks against double precision
 $(TOP_BUILD)/libmrs_model.so: $(TOP_MODEL_SRC) $(TOP_HEADERS)
@@ -106,3 +106,7 @@ top-overflow: top-build $(TOP_SCENES)/overflow/scene.txt
 # Full-size latency run, outside CI
 top-latency latency: top-build $(TOP_SCENES)/latency/scene.txt
 	$(call top_run,latency,latency,+watchdog=2000000)
+
+# Full-size latency run with list overflow and the two-target request cap reached, outside CI
+top-latency_cap latency-cap: top-build $(TOP_SCENES)/latency_cap/scene.txt
+	$(call top_run,latency_cap,latency_cap,+watchdog=2000000 +progress=1000000)
