@@ -103,3 +103,5 @@ formal-sim:
 	  tail -1 $(FORMAL_BUILD)/sim_$$name.log; \
 	done
 	@echo "== formal-sim: all passed"
+
+include tools/gate.mk
