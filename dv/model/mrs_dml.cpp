@@ -123,7 +123,7 @@ extern "C" uint64_t mrs_dml1(const uint32_t *cfg, const uint32_t *direction,
   unsigned __int128 noise_term = static_cast<unsigned __int128>(tau_n) * noise_value;
   const int shift = 2 * b - 12;
   noise_term = shift >= 0 ? noise_term << shift : noise_term >> -shift;
-  const bool wanted = !read_error && (static_cast<unsigned __int128>(r1) << 16) >
+  const bool wanted = !read_error && !edge && (static_cast<unsigned __int128>(r1) << 16) >
                                          static_cast<unsigned __int128>(tau_1) * energy &&
                       static_cast<unsigned __int128>(r1) > noise_term;
   uint32_t requested = 0, capped = 0;
