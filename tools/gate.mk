@@ -9,7 +9,9 @@ GATE_CELLS        := $(addprefix $(GATE_CELL_DIR)/,asap7sc7p5t_AO_RVT_TT_201020.
 GATE_MACROS       := $(RAM_MACROS:%=rtl/common/%.sv)
 GATE_JOBS         ?= $(TOP_JOBS)
 GATE_SEED         ?= $(SEED)
-GATE_TEST         ?= errors
+GATE_TEST         ?= frames
+GATE_SCENE        ?= gate
+GATE_ARGS         ?= +cube_check=1
 GATE_PROGRESS     ?= 100000
 GATE_RESET_CYCLES ?= 1 4
 
@@ -48,18 +50,16 @@ $(GATE_DIR)/obj/mrs_gate_tb: $(GATE_NETLIST) $(GATE_HARNESS_SRC) $(GATE_HEADERS)
 gate-build: $(GATE_DIR)/obj/mrs_gate_tb
 
 # One top-level test on the netlist, checked against the model like the RTL
-gate-test: gate-build $(BUILD)/top/scenes/$(GATE_TEST)/scene.txt
-	@echo "== gate-test: $(GATE_TEST) on the netlist, seed $(GATE_SEED)"
-	@start=$$(date +%s); \
-	if $(GATE_DIR)/obj/mrs_gate_tb +test=$(GATE_TEST) +scene=$(BUILD)/top/scenes/$(GATE_TEST) \
-	    $(GATE_RUN_FLAGS) >$(GATE_DIR)/$(GATE_TEST).log 2>&1 && \
-	    grep -q '^1 passed, 0 failed$$' $(GATE_DIR)/$(GATE_TEST).log; then \
-	  grep -v "^  ok:\|^progress:" $(GATE_DIR)/$(GATE_TEST).log | tail -25; \
+gate-test: gate-build $(BUILD)/top/scenes/$(GATE_SCENE)/scene.txt
+	@echo "== gate-test: $(GATE_TEST) with scene $(GATE_SCENE) on the netlist, seed $(GATE_SEED)"
+	@log=$(GATE_DIR)/$(GATE_TEST)_$(GATE_SCENE).log; start=$$(date +%s); \
+	if $(GATE_DIR)/obj/mrs_gate_tb +test=$(GATE_TEST) +scene=$(BUILD)/top/scenes/$(GATE_SCENE) \
+	    $(GATE_RUN_FLAGS) $(GATE_ARGS) >$$log 2>&1 && grep -q '^1 passed, 0 failed$$' $$log; then \
+	  grep -v "^  ok:\|^progress:" $$log | tail -25; \
 	  echo "gate-test: $(GATE_TEST) passed in $$(( $$(date +%s) - start )) s"; \
 	else \
-	  grep -E "ERROR|FAIL" $(GATE_DIR)/$(GATE_TEST).log | head -20; \
-	  sed -n '/^entry fields/,$$p' $(GATE_DIR)/$(GATE_TEST).log; tail -3 $(GATE_DIR)/$(GATE_TEST).log; \
-	  echo "gate-test: $(GATE_TEST) FAILED (log in $(GATE_DIR)/$(GATE_TEST).log)"; exit 1; \
+	  grep -E "ERROR|FAIL" $$log | head -20; sed -n '/^entry fields/,$$p' $$log; tail -3 $$log; \
+	  echo "gate-test: $(GATE_TEST) FAILED (log in $$log)"; exit 1; \
 	fi
 
 # Netlist from X in four states with the cell models, no timing, once for each reset length
