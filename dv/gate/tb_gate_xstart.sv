@@ -62,54 +62,54 @@ module tb_gate_xstart;
   logic         irq;
 
   mrs_top u_top (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .axi_rst_n    (axi_rst_n),
-    .s_axis_tvalid(s_axis_tvalid),
-    .s_axis_tready(s_axis_tready),
-    .s_axis_tdata (s_axis_tdata),
-    .s_axis_tuser (s_axis_tuser),
-    .s_axis_tlast (s_axis_tlast),
-    .m_axi_awvalid(m_axi_awvalid),
-    .m_axi_awready(m_axi_awready),
-    .m_axi_awid   (m_axi_awid),
-    .m_axi_awaddr (m_axi_awaddr),
-    .m_axi_awlen  (m_axi_awlen),
-    .m_axi_awsize (m_axi_awsize),
-    .m_axi_awburst(m_axi_awburst),
-    .m_axi_wvalid (m_axi_wvalid),
-    .m_axi_wready (m_axi_wready),
-    .m_axi_wdata  (m_axi_wdata),
-    .m_axi_wstrb  (m_axi_wstrb),
-    .m_axi_wlast  (m_axi_wlast),
-    .m_axi_bvalid (m_axi_bvalid),
-    .m_axi_bready (m_axi_bready),
-    .m_axi_bid    (m_axi_bid),
-    .m_axi_bresp  (m_axi_bresp),
-    .m_axi_arvalid(m_axi_arvalid),
-    .m_axi_arready(m_axi_arready),
-    .m_axi_arid   (m_axi_arid),
-    .m_axi_araddr (m_axi_araddr),
-    .m_axi_arlen  (m_axi_arlen),
-    .m_axi_arsize (m_axi_arsize),
-    .m_axi_arburst(m_axi_arburst),
-    .m_axi_rvalid (m_axi_rvalid),
-    .m_axi_rready (m_axi_rready),
-    .m_axi_rid    (m_axi_rid),
-    .m_axi_rdata  (m_axi_rdata),
-    .m_axi_rresp  (m_axi_rresp),
-    .m_axi_rlast  (m_axi_rlast),
-    .psel         (psel),
-    .penable      (penable),
-    .pwrite       (pwrite),
-    .paddr        (paddr),
-    .pwdata       (pwdata),
-    .pstrb        (pstrb),
-    .pprot        (pprot),
-    .prdata       (prdata),
-    .pready       (pready),
-    .pslverr      (pslverr),
-    .irq          (irq)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .axi_rst_n    (axi_rst_n),
+      .s_axis_tvalid(s_axis_tvalid),
+      .s_axis_tready(s_axis_tready),
+      .s_axis_tdata (s_axis_tdata),
+      .s_axis_tuser (s_axis_tuser),
+      .s_axis_tlast (s_axis_tlast),
+      .m_axi_awvalid(m_axi_awvalid),
+      .m_axi_awready(m_axi_awready),
+      .m_axi_awid   (m_axi_awid),
+      .m_axi_awaddr (m_axi_awaddr),
+      .m_axi_awlen  (m_axi_awlen),
+      .m_axi_awsize (m_axi_awsize),
+      .m_axi_awburst(m_axi_awburst),
+      .m_axi_wvalid (m_axi_wvalid),
+      .m_axi_wready (m_axi_wready),
+      .m_axi_wdata  (m_axi_wdata),
+      .m_axi_wstrb  (m_axi_wstrb),
+      .m_axi_wlast  (m_axi_wlast),
+      .m_axi_bvalid (m_axi_bvalid),
+      .m_axi_bready (m_axi_bready),
+      .m_axi_bid    (m_axi_bid),
+      .m_axi_bresp  (m_axi_bresp),
+      .m_axi_arvalid(m_axi_arvalid),
+      .m_axi_arready(m_axi_arready),
+      .m_axi_arid   (m_axi_arid),
+      .m_axi_araddr (m_axi_araddr),
+      .m_axi_arlen  (m_axi_arlen),
+      .m_axi_arsize (m_axi_arsize),
+      .m_axi_arburst(m_axi_arburst),
+      .m_axi_rvalid (m_axi_rvalid),
+      .m_axi_rready (m_axi_rready),
+      .m_axi_rid    (m_axi_rid),
+      .m_axi_rdata  (m_axi_rdata),
+      .m_axi_rresp  (m_axi_rresp),
+      .m_axi_rlast  (m_axi_rlast),
+      .psel         (psel),
+      .penable      (penable),
+      .pwrite       (pwrite),
+      .paddr        (paddr),
+      .pwdata       (pwdata),
+      .pstrb        (pstrb),
+      .pprot        (pprot),
+      .prdata       (prdata),
+      .pready       (pready),
+      .pslverr      (pslverr),
+      .irq          (irq)
   );
 
   int unsigned cycle;
@@ -135,8 +135,16 @@ module tb_gate_xstart;
   function automatic string control_text();
     return $sformatf(
         "tready %b pready %b pslverr %b awvalid %b wvalid %b arvalid %b rready %b bready %b irq %b",
-        s_axis_tready, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid, m_axi_rready,
-        m_axi_bready, irq);
+        s_axis_tready,
+        pready,
+        pslverr,
+        m_axi_awvalid,
+        m_axi_wvalid,
+        m_axi_arvalid,
+        m_axi_rready,
+        m_axi_bready,
+        irq
+    );
   endfunction
 
   // Check the control outputs of the current cycle, shortly before the edge
@@ -144,8 +152,17 @@ module tb_gate_xstart;
     logic [8:0] control;
     logic       block_reset_window;
     logic       axi_low;
-    control = {s_axis_tready, pready, pslverr, m_axi_awvalid, m_axi_wvalid, m_axi_arvalid,
-               m_axi_rready, m_axi_bready, irq};
+    control = {
+      s_axis_tready,
+      pready,
+      pslverr,
+      m_axi_awvalid,
+      m_axi_wvalid,
+      m_axi_arvalid,
+      m_axi_rready,
+      m_axi_bready,
+      irq
+    };
     checks++;
 
     // Every port is defined by the specification from cycle n + 2
@@ -199,12 +216,14 @@ module tb_gate_xstart;
       waited++;
       @(negedge clk);
     end while (waited < 16);
-    if (pready !== 1'b1) fail($sformatf("APB %s of 0x%03h: no pready", write ? "write" : "read", addr));
+    if (pready !== 1'b1)
+      fail($sformatf("APB %s of 0x%03h: no pready", write ? "write" : "read", addr));
     rdata = prdata;
     error = pslverr;
     if ($isunknown({prdata, pslverr}))
-      fail($sformatf("APB %s of 0x%03h: prdata %h pslverr %b", write ? "write" : "read", addr,
-                     prdata, pslverr));
+      fail($sformatf(
+           "APB %s of 0x%03h: prdata %h pslverr %b", write ? "write" : "read", addr, prdata, pslverr
+           ));
     @(negedge clk);
     psel    = 1'b0;
     penable = 1'b0;
