@@ -30,7 +30,17 @@ module mrs_dml1
 
   assign tau1      = cfg.ctx[frame_slot].dml_tau1;
   assign tau_noise = cfg.ctx[frame_slot].dml_tau_noise;
-  assign req_cap   = cfg.ctx[frame_slot].dml_req_cap;
+
+  // Register the request cap, so that no path runs from the context port to
+  // the product port. The first result of a frame comes hundreds of cycles
+  // after the slot is taken, so the copy is always current.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_cap <= '0;
+    end else begin
+      req_cap <= cfg.ctx[frame_slot].dml_req_cap;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
