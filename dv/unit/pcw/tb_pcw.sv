@@ -172,11 +172,40 @@ module tb_pcw;
     return e;
   endfunction
 
+  // ---------------------------------------------------------------------------
+  // Random draws
+  // ---------------------------------------------------------------------------
+
+  // Every draw is a statement of its own. The simulator's optimized build
+  // evaluated a draw in the unselected arm of a conditional operator, and the
+  // coverage build did not, so the stimulus of a seed depended on the build.
+  localparam int FRAME_DRAWS = 7;
+  localparam int DET_DRAWS = 17;
+
+  // Each process draws from its own generator, seeded from the test seed
+  function automatic int unsigned stream_seed(input int stream);
+    int seed = 1;
+    void'($value$plusargs("seed=%d", seed));
+    return 32'(seed) * 32'd16 + 32'(stream);
+  endfunction
+
+  // Replay the draws a frame should have taken and compare the generator state
+  task automatic check_draws(input string start_state, input int draws, input int number);
+    string end_state = process::self().get_randstate();
+    process::self().set_randstate(start_state);
+    repeat (draws) void'($urandom);
+    if (process::self().get_randstate() != end_state) begin
+      fail($sformatf("frame %0d did not take exactly %0d random draws", number, draws));
+    end
+    process::self().set_randstate(end_state);
+  endtask
+
   int pct_requested = 30;
   int pct_read_error = 10;
 
   function automatic det_t random_det();
     det_t d;
+    int unsigned capped_pick;
     d.range_bin = 8'($urandom);
     d.doppler = 7'($urandom);
     d.snr = 9'($urandom);
@@ -190,7 +219,8 @@ module tb_pcw;
     d.frac = 8'($urandom);
     d.edge_hit = $urandom_range(9, 0) == 0;
     d.requested = $urandom_range(99, 0) < pct_requested;
-    d.capped = !d.requested && $urandom_range(9, 0) == 0;
+    capped_pick = $urandom_range(9, 0);
+    d.capped = !d.requested && capped_pick == 0;
     d.two = 1'($urandom);
     d.index_a = 8'($urandom);
     d.index_b = 8'($urandom);
@@ -241,9 +271,13 @@ module tb_pcw;
       end
     end
     begin
-      mrs_meta_t m = '0;
+      mrs_meta_t   m = '0;
+      int unsigned filler_low;
+      int unsigned filler_high;
+      filler_low = $urandom;
+      filler_high = $urandom;
       m.is_end = 1'b1;
-      m.det = $bits(mrs_det_t)'({$urandom, $urandom});
+      m.det = $bits(mrs_det_t)'({filler_high, filler_low});
       m.read_error = 1'($urandom);
       m.total = 16'(f.total);
       m.drops = 16'(f.drops);
@@ -253,19 +287,22 @@ module tb_pcw;
 
   // Each source offers its head with random gaps and holds it until taken. The
   // handshake is sampled in the middle of the cycle that it completes.
-  `define TB_SOURCE(port, queue) \
+  `define TB_SOURCE(port, queue, stream) \
   initial begin \
     bit taken; \
+    int unsigned gap_pick; \
     taken = 1'b0; \
     port.valid = 1'b0; \
     port.data = '0; \
+    process::self().srandom(stream_seed(stream)); \
     forever begin \
       @(negedge clk); \
+      gap_pick = $urandom_range(99, 0); \
       if (taken) void'(queue.pop_front()); \
       if (!rst_n) begin \
         port.valid = 1'b0; \
       end else if (!(port.valid && !taken)) begin \
-        if (queue.size() > 0 && $urandom_range(99, 0) >= gap_pct) begin \
+        if (queue.size() > 0 && gap_pick >= gap_pct) begin \
           port.valid = 1'b1; \
           port.data = queue[0]; \
         end else begin \
@@ -278,10 +315,10 @@ module tb_pcw;
     end \
   end
 
-  `TB_SOURCE(meta, meta_q)
-  `TB_SOURCE(bf_res, bf_q)
-  `TB_SOURCE(dml1_res, dml1_q)
-  `TB_SOURCE(dml2_res, dml2_q)
+  `TB_SOURCE(meta, meta_q, 1)
+  `TB_SOURCE(bf_res, bf_q, 2)
+  `TB_SOURCE(dml1_res, dml1_q, 3)
+  `TB_SOURCE(dml2_res, dml2_q, 4)
 
   // ---------------------------------------------------------------------------
   // Memory engine with random acceptance, in-order responses and errors
@@ -314,15 +351,19 @@ module tb_pcw;
   bit     consumer_paused = 0;
 
   initial begin
+    int unsigned consume_pick;
+    int unsigned step_pick;
     cfg.ring_tail = '0;
+    process::self().srandom(stream_seed(5));
     forever begin
       @(negedge clk);
+      consume_pick = $urandom_range(99, 0);
+      step_pick = $urandom;
       if (!rst_n) begin
         cfg.ring_tail = '0;
-      end else if (!consumer_paused && cfg.ring_tail != evt.ring_head && $urandom_range(
-          99, 0
-        ) < consume_pct) begin
-        cfg.ring_tail = cfg.ring_tail + 32'($urandom_range(evt.ring_head - cfg.ring_tail, 1));
+      end else if (!consumer_paused && cfg.ring_tail != evt.ring_head &&
+                   consume_pick < consume_pct) begin
+        cfg.ring_tail = cfg.ring_tail + 32'd1 + step_pick % (evt.ring_head - cfg.ring_tail);
       end
     end
   end
@@ -395,12 +436,22 @@ module tb_pcw;
 
   function automatic frame_t make_frame(input int number, input int count, input bit aborted);
     frame_t f;
+    int unsigned fstat_low;
+    int unsigned fstat_high;
+    bit fstat_aborted;
+    int unsigned drop_pick;
+    int unsigned drop_count;
+    fstat_low = $urandom;
+    fstat_high = $urandom;
+    fstat_aborted = 1'($urandom);
+    drop_pick = $urandom_range(3, 0);
+    drop_count = $urandom_range(500, 1);
     f.frame = number;
     f.slot = 1'(number);
     f.aborted = aborted;
-    f.fstat = $bits(mrs_fstat_t)'({$urandom, $urandom});
-    f.fstat.aborted = aborted ? 1'($urandom) : 1'b0;
-    f.drops = ($urandom_range(3, 0) == 0) ? $urandom_range(500, 1) : 0;
+    f.fstat = $bits(mrs_fstat_t)'({fstat_high, fstat_low});
+    f.fstat.aborted = aborted && fstat_aborted;
+    f.drops = (drop_pick == 0) ? int'(drop_count) : 0;
     f.total = count + f.drops;
     for (int i = 0; i < count; i++) f.dets.push_back(random_det());
     return f;
@@ -438,166 +489,181 @@ module tb_pcw;
   bit     entry_is_summary    [$];
   bit     summary_owed = 0;
 
-  always @(negedge clk) begin
-    #2;
-    if (!rst_n) begin
-      req_seen  = 0;
-      data_seen = 0;
-      rsp_q.delete();
-      responses = 0;
-      coal_pending = 0;
-      fire_prev = 0;
-      summary_rsp_prev = 0;
-      error_rsp_prev = 0;
-      req_valid_prev = 0;
-      data_valid_prev = 0;
-      tail_prev = 0;
-      rsp_summary_flags.delete();
-      rsp_frame.delete();
-    end else begin
-      bit     rsp;
-      bit     rsp_error;
-      bit     rsp_summary;
-      bit     fire;
-      int     threshold;
-      longint size;
-      cycle++;
-      size = longint'(1) << cfg.ring_size_log;
-
-      // Head, error and done pulses follow the responses by one cycle
-      if (evt.ring_head !== 32'(responses))
-        fail($sformatf("RING_HEAD %0d, expected %0d", evt.ring_head, responses));
-      if (evt.ring_write_error !== error_rsp_prev) fail("ring_write_error pulse");
-      if (evt.frame_done !== summary_rsp_prev) fail("frame_done pulse");
-      if (angle_stage.done !== summary_rsp_prev) fail("angle_stage.done pulse");
-      if (evt.records_irq !== fire_prev)
-        fail($sformatf("records_irq %0b, expected %0b", evt.records_irq, fire_prev));
-      if (summary_rsp_prev) frames_done++;
-
-      // A request that appears for entry k was issued in the cycle before
-      if (ring_wr.req_valid && !req_valid_prev) begin
-        if (ring_wr.req.entry !== 16'(longint'(req_issued) % size)) begin
-          fail($sformatf("entry index %0d, expected %0d", ring_wr.req.entry, req_issued % size));
-        end
-        if (longint'(req_issued) - tail_prev >= size) begin
-          fail($sformatf(
-               "entry %0d issued with tail %0d and %0d entries", req_issued, tail_prev, size));
-        end
-        if (ring_wr.req.slot !== 1'b0 || ring_wr.req.tag !== '0) fail("request fields");
-      end
-
-      // Ring full: raised only without room, and whenever an entry waits without room
-      if (evt.ring_full && longint'(req_issued) - tail_prev < size) fail("ring_full with room");
-      if (evt.ring_full && records_taken == records_issued && !summary_owed)
-        fail("ring_full with no entry waiting");
-      if (records_taken > records_issued && longint'(req_issued) - tail_prev >= size) begin
-        full_wait++;
-        if (full_wait > 3 && !evt.ring_full) fail("ring_full low while the writer waits for room");
+  initial begin
+    int unsigned error_pick;
+    int unsigned latency_pick;
+    process::self().srandom(stream_seed(6));
+    forever begin
+      @(negedge clk);
+      #2;
+      if (!rst_n) begin
+        req_seen  = 0;
+        data_seen = 0;
+        rsp_q.delete();
+        responses = 0;
+        coal_pending = 0;
+        fire_prev = 0;
+        summary_rsp_prev = 0;
+        error_rsp_prev = 0;
+        req_valid_prev = 0;
+        data_valid_prev = 0;
+        tail_prev = 0;
+        rsp_summary_flags.delete();
+        rsp_frame.delete();
       end else begin
-        full_wait = 0;
-      end
-      if (evt.ring_full) full_cycles++;
+        bit     rsp;
+        bit     rsp_error;
+        bit     rsp_summary;
+        bit     fire;
+        int     threshold;
+        longint size;
+        cycle++;
+        size = longint'(1) << cfg.ring_size_log;
 
-      // Request and data handshakes
-      if (ring_wr.req_valid && ring_wr.req_ready) begin
-        req_seen++;
-      end
-      if (ring_wr.data_valid && ring_wr.data_ready) begin
-        entry_t e;
-        if (expected.size() == 0) begin
-          fail("write with no entry expected");
-        end else begin
-          e = expected.pop_front();
-          if (e.summary)
-            e.data = summary_bits(frames[e.frame_index], failed_of_frame[e.frame_index]);
-          if (!ring_wr.data_last) fail("data beat without last");
-          if (ring_wr.data !== e.data) begin
+        // Head, error and done pulses follow the responses by one cycle
+        if (evt.ring_head !== 32'(responses))
+          fail($sformatf("RING_HEAD %0d, expected %0d", evt.ring_head, responses));
+        if (evt.ring_write_error !== error_rsp_prev) fail("ring_write_error pulse");
+        if (evt.frame_done !== summary_rsp_prev) fail("frame_done pulse");
+        if (angle_stage.done !== summary_rsp_prev) fail("angle_stage.done pulse");
+        if (evt.records_irq !== fire_prev)
+          fail($sformatf("records_irq %0b, expected %0b", evt.records_irq, fire_prev));
+        if (summary_rsp_prev) frames_done++;
+
+        // A request that appears for entry k was issued in the cycle before
+        if (ring_wr.req_valid && !req_valid_prev) begin
+          if (ring_wr.req.entry !== 16'(longint'(req_issued) % size)) begin
+            fail($sformatf("entry index %0d, expected %0d", ring_wr.req.entry, req_issued % size));
+          end
+          if (longint'(req_issued) - tail_prev >= size) begin
             fail($sformatf(
-                 "entry %0d of frame %0d:\n  got      %h\n  expected %h",
-                 data_seen,
-                 frames[e.frame_index].frame,
-                 ring_wr.data,
-                 e.data
-                 ));
+                 "entry %0d issued with tail %0d and %0d entries", req_issued, tail_prev, size));
           end
-          data_seen++;
-          if (!e.summary) begin
-            cov_pairs += (e.data[49:48] == 2'd2);
-            cov_edges += e.data[56];
-            cov_read_errors += e.data[57];
-            cov_capped += e.data[59];
-          end else begin
-            cov_aborted += e.data[112];
-            cov_failed += (e.data[95:80] != 0);
-            cov_drops += e.data[117];
-          end
-          rsp_q.push_back('{due: 0, error: $urandom_range(99, 0) < error_pct});
-          rsp_q[$].due = cycle + $urandom_range(latency_max, latency_min);
-          if (rsp_q[$].due <= last_due) rsp_q[$].due = last_due + 1;
-          last_due = rsp_q[$].due;
-          // Remember whether this write is a record, for the failed count
-          rsp_summary_flags.push_back(e.summary);
-          rsp_frame.push_back(e.frame_index);
+          if (ring_wr.req.slot !== 1'b0 || ring_wr.req.tag !== '0) fail("request fields");
         end
-      end
 
-      // Response of this cycle, only once both the request and the data are in
-      rsp = ring_wr.rsp_valid;
-      rsp_error = ring_wr.rsp_error;
-      rsp_summary = 0;
-      if (rsp) begin
-        rsp_summary = rsp_summary_flags.pop_front();
-        if (rsp_error && !rsp_summary) failed_of_frame[rsp_frame[0]]++;
-        void'(rsp_frame.pop_front());
-        responses++;
-      end
+        // Ring full: raised only without room, and whenever an entry waits without room
+        if (evt.ring_full && longint'(req_issued) - tail_prev < size) fail("ring_full with room");
+        if (evt.ring_full && records_taken == records_issued && !summary_owed)
+          fail("ring_full with no entry waiting");
+        if (records_taken > records_issued && longint'(req_issued) - tail_prev >= size) begin
+          full_wait++;
+          if (full_wait > 3 && !evt.ring_full)
+            fail("ring_full low while the writer waits for room");
+        end else begin
+          full_wait = 0;
+        end
+        if (evt.ring_full) full_cycles++;
 
-      // Coalescing rule
-      threshold = (cfg.coal_count == 0) ? 1 : int'(cfg.coal_count);
-      fire = 0;
-      if (coal_pending + (rsp && !rsp_summary) >= threshold) begin
-        fire = 1;
-      end
-      if (coal_pending > 0 && cfg.coal_timeout != 0 && cycle - coal_oldest >= cfg.coal_timeout) begin
-        fire = 1;
-        timeout_irqs++;
-      end
-      if (fire) records_irqs++;
-      if (coal_pending == 0 && rsp && !rsp_summary) coal_oldest = cycle;
-      coal_pending += (rsp && !rsp_summary);
-      if (fire || rsp_summary) coal_pending = 0;
+        // Request and data handshakes
+        if (ring_wr.req_valid && ring_wr.req_ready) begin
+          req_seen++;
+        end
+        if (ring_wr.data_valid && ring_wr.data_ready) begin
+          entry_t e;
+          if (expected.size() == 0) begin
+            fail("write with no entry expected");
+          end else begin
+            e = expected.pop_front();
+            if (e.summary)
+              e.data = summary_bits(frames[e.frame_index], failed_of_frame[e.frame_index]);
+            if (!ring_wr.data_last) fail("data beat without last");
+            if (ring_wr.data !== e.data) begin
+              fail($sformatf(
+                   "entry %0d of frame %0d:\n  got      %h\n  expected %h",
+                   data_seen,
+                   frames[e.frame_index].frame,
+                   ring_wr.data,
+                   e.data
+                   ));
+            end
+            data_seen++;
+            if (!e.summary) begin
+              cov_pairs += (e.data[49:48] == 2'd2);
+              cov_edges += e.data[56];
+              cov_read_errors += e.data[57];
+              cov_capped += e.data[59];
+            end else begin
+              cov_aborted += e.data[112];
+              cov_failed += (e.data[95:80] != 0);
+              cov_drops += e.data[117];
+            end
+            error_pick   = $urandom_range(99, 0);
+            latency_pick = $urandom_range(latency_max, latency_min);
+            rsp_q.push_back('{due: cycle + latency_pick, error: error_pick < error_pct});
+            if (rsp_q[$].due <= last_due) rsp_q[$].due = last_due + 1;
+            last_due = rsp_q[$].due;
+            // Remember whether this write is a record, for the failed count
+            rsp_summary_flags.push_back(e.summary);
+            rsp_frame.push_back(e.frame_index);
+          end
+        end
 
-      fire_prev = fire;
-      summary_rsp_prev = rsp && rsp_summary;
-      error_rsp_prev = rsp && rsp_error;
+        // Response of this cycle, only once both the request and the data are in
+        rsp = ring_wr.rsp_valid;
+        rsp_error = ring_wr.rsp_error;
+        rsp_summary = 0;
+        if (rsp) begin
+          rsp_summary = rsp_summary_flags.pop_front();
+          if (rsp_error && !rsp_summary) failed_of_frame[rsp_frame[0]]++;
+          void'(rsp_frame.pop_front());
+          responses++;
+        end
 
-      outstanding = data_seen - responses;
-      if (outstanding > max_outstanding) max_outstanding = outstanding;
+        // Coalescing rule
+        threshold = (cfg.coal_count == 0) ? 1 : int'(cfg.coal_count);
+        fire = 0;
+        if (coal_pending + (rsp && !rsp_summary) >= threshold) begin
+          fire = 1;
+        end
+        if (coal_pending > 0 && cfg.coal_timeout != 0 && cycle - coal_oldest >= cfg.coal_timeout) begin
+          fire = 1;
+          timeout_irqs++;
+        end
+        if (fire) records_irqs++;
+        if (coal_pending == 0 && rsp && !rsp_summary) coal_oldest = cycle;
+        coal_pending += (rsp && !rsp_summary);
+        if (fire || rsp_summary) coal_pending = 0;
 
-      // Count the records the writer now owes
-      if (meta.valid && meta.ready && !meta.data[$bits(mrs_meta_t)-1]) records_taken++;
-      if (meta.valid && meta.ready && meta.data[$bits(mrs_meta_t)-1]) summary_owed = 1;
-      if (ring_wr.req_valid && !req_valid_prev) begin
-        if (!entry_is_summary[req_issued]) records_issued++;
-        if (entry_is_summary[req_issued]) summary_owed = 0;
-        req_issued++;
+        fire_prev = fire;
+        summary_rsp_prev = rsp && rsp_summary;
+        error_rsp_prev = rsp && rsp_error;
+
+        outstanding = data_seen - responses;
+        if (outstanding > max_outstanding) max_outstanding = outstanding;
+
+        // Count the records the writer now owes
+        if (meta.valid && meta.ready && !meta.data[$bits(mrs_meta_t)-1]) records_taken++;
+        if (meta.valid && meta.ready && meta.data[$bits(mrs_meta_t)-1]) summary_owed = 1;
+        if (ring_wr.req_valid && !req_valid_prev) begin
+          if (!entry_is_summary[req_issued]) records_issued++;
+          if (entry_is_summary[req_issued]) summary_owed = 0;
+          req_issued++;
+        end
+        req_valid_prev = ring_wr.req_valid && !ring_wr.req_ready;
+        data_valid_prev = ring_wr.data_valid && !ring_wr.data_ready;
+        tail_prev = cfg.ring_tail;
       end
-      req_valid_prev = ring_wr.req_valid && !ring_wr.req_ready;
-      data_valid_prev = ring_wr.data_valid && !ring_wr.data_ready;
-      tail_prev = cfg.ring_tail;
     end
   end
 
   // Drive the engine's readies and responses for the next cycle
   initial begin
+    int unsigned req_pick;
+    int unsigned data_pick;
+    int unsigned tag_pick;
+    process::self().srandom(stream_seed(7));
     forever begin
       @(negedge clk);
+      req_pick  = $urandom_range(99, 0);
+      data_pick = $urandom_range(99, 0);
+      tag_pick  = $urandom;
       if (rst_n) begin
-        ring_wr.req_ready = $urandom_range(99, 0) < ready_pct;
-        ring_wr.data_ready = $urandom_range(99, 0) < ready_pct;
+        ring_wr.req_ready = req_pick < ready_pct;
+        ring_wr.data_ready = data_pick < ready_pct;
         ring_wr.rsp_valid = 1'b0;
         ring_wr.rsp_error = 1'b0;
-        ring_wr.rsp_tag = 4'($urandom);
+        ring_wr.rsp_tag = 4'(tag_pick);
         if (rsp_q.size() > 0 && rsp_q[0].due <= cycle + 1 && req_seen > responses) begin
           ring_wr.rsp_valid = 1'b1;
           ring_wr.rsp_error = rsp_q[0].error;
@@ -619,10 +685,23 @@ module tb_pcw;
 
   int frame_number = 0;
 
+  // A step that asks for aborted frames gets at least one, in its last frame
   task automatic run_frames(input int count, input int max_dets, input int pct_aborted);
+    bit any_aborted = 0;
     for (int i = 0; i < count; i++) begin
-      bit aborted = $urandom_range(99, 0) < pct_aborted;
-      frame_t f = make_frame(frame_number, aborted ? 0 : $urandom_range(max_dets, 0), aborted);
+      string start_state;
+      int unsigned abort_pick;
+      int unsigned dets;
+      bit aborted;
+      frame_t f;
+      start_state = process::self().get_randstate();
+      abort_pick = $urandom_range(99, 0);
+      dets = $urandom_range(max_dets, 0);
+      aborted = abort_pick < pct_aborted;
+      if (pct_aborted > 0 && i == count - 1 && !any_aborted) aborted = 1;
+      any_aborted |= aborted;
+      f = make_frame(frame_number, aborted ? 0 : int'(dets), aborted);
+      check_draws(start_state, FRAME_DRAWS + DET_DRAWS * f.dets.size(), frame_number);
       run_frame(f);
       frame_number++;
     end
@@ -642,7 +721,7 @@ module tb_pcw;
     int irqs_before;
     longint start_cycle;
     void'($value$plusargs("seed=%d", seed));
-    process::self().srandom(seed);
+    process::self().srandom(stream_seed(0));
     $display("tb_pcw: seed %0d", seed);
 
     repeat (3) @(negedge clk);
@@ -704,7 +783,8 @@ module tb_pcw;
     start_cycle = cycle;
     run_frames(1, 0, 0);
     begin
-      frame_t f = make_frame(frame_number, 200, 0);
+      frame_t f;
+      f = make_frame(frame_number, 200, 0);
       start_cycle = cycle;
       run_frame(f);
       frame_number++;
