@@ -90,7 +90,7 @@ mutants:
 	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
 
 # Everything that CI runs
-ci: lint test elab formal mutants
+ci: lint coverage elab formal mutants
 	@echo "== ci: all passed"
 
 clean:

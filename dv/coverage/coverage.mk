@@ -1,67 +1,116 @@
-# Line and branch coverage of the RTL from the unit and top-level tests
+# Line, branch and cover point coverage of the RTL from the CI tests
 
-COV_BUILD := build/coverage
-COV_UNITS := $(patsubst test-%,%,$(UNIT_TESTS))
-COV_JOBS  := 2
-COV_TOP   ?= 1
-COV_SIM    = $(subst -j $(JOBS),-j $(COV_JOBS),$(VL_SIM)) --coverage-line \
+COV_BUILD  := $(BUILD)/coverage
+COV_UNITS  ?= $(patsubst test-%,%,$(UNIT_TESTS))
+COV_TOP    ?= 1
+COV_JOBS   ?= $(JOBS)
+COV_DATA   := $(COV_BUILD)/data
+COV_FAILED := $(COV_BUILD)/failed.txt
+COV_COVERS := $(filter %_cover.sv,$(shell cat dv/coverage/cover.f))
+COV_SRC    := $(wildcard dv/coverage/*.sv) dv/coverage/cover.f dv/coverage/coverage.vlt
+COV_FLAGS  := --coverage-line --coverage-user dv/coverage/coverage.vlt -f dv/coverage/cover.f
+
+# Unit builds compile on one thread each, and the unit jobs share COV_JOBS
+COV_SIM    = $(subst -j $(JOBS),-j 1,$(VL_SIM)) $(COV_FLAGS) \
              dv/coverage/mrs_cov_file.sv dv/coverage/mrs_cov_file.cpp
 
-.PHONY: coverage coverage-units coverage-top coverage-top-run coverage-report
+# Tests of "make test" with no RTL coverage of their own run as they are
+COV_TOP_TESTS := $(if $(filter 1,$(COV_TOP)),$(TOP_CI_TESTS))
+COV_PLAIN     := $(if $(filter 1,$(COV_TOP)),\
+                   $(filter-out $(addprefix top-,$(TOP_CI_TESTS)),$(TOP_TESTS)))
 
-coverage: coverage-units coverage-top
+COV_TOP_OBJ  := $(COV_BUILD)/top/obj
+COV_TOP_SIM  := $(COV_TOP_OBJ)/mrs_top_tb
+COV_TOP_SRC  := $(TOP_HARNESS_SRC) $(TOP_MODEL_SRC)
+
+.PHONY: coverage coverage-run coverage-report coverage-top-build
+.PHONY: $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-top-,$(COV_TOP_TESTS))
+.PHONY: $(addprefix cov-plain-,$(COV_PLAIN))
+
+# Every test runs once, in parallel, and the report decides
+coverage:
+	@echo "== coverage: units $(COV_UNITS), top-level tests $(or $(COV_TOP_TESTS),none), $(COV_JOBS) jobs"
+	@rm -rf $(COV_DATA) $(COV_FAILED) $(COV_BUILD)/units
+	@mkdir -p $(COV_DATA)
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(COV_JOBS) -O coverage-run || echo "coverage-run" >> $(COV_FAILED); \
+	echo "== coverage: tests done in $$(( $$(date +%s) - start )) s"
 	@$(MAKE) --no-print-directory coverage-report
 
-# Each unit test rebuilt with coverage in a folder of its own. A failing test
-# is noted and the run goes on
-coverage-units:
-	@rm -rf $(COV_BUILD)/data $(COV_BUILD)/failed.txt
-	@mkdir -p $(COV_BUILD)/data
-	@for unit in $(COV_UNITS); do \
-	  echo "== coverage: test-$$unit"; \
-	  echo "bind tb_$$unit mrs_cov_file u_cov_file ();" > $(COV_BUILD)/bind_$$unit.sv; \
-	  $(MAKE) --no-print-directory test-$$unit BUILD=$(COV_BUILD)/units JOBS=$(COV_JOBS) \
-	    VL_SIM='$(COV_SIM) $(COV_BUILD)/bind_'$$unit'.sv' \
-	    VL_RUN='$(VL_RUN) +verilator+coverage+file+$(CURDIR)/$(COV_BUILD)/data/'$$unit'.dat' \
-	    || echo "test-$$unit" >> $(COV_BUILD)/failed.txt; \
-	done
+# The top-level build comes first, because it takes longest
+coverage-run: $(addprefix cov-top-,$(COV_TOP_TESTS)) $(addprefix cov-unit-,$(COV_UNITS)) \
+              $(addprefix cov-plain-,$(COV_PLAIN))
 
-# Top-level testbench rebuilt with line coverage alone, and the CI tests on it.
-# The set-up code, which registers every coverage point, is compiled without
-# optimization, because at -O1 and -O2 it alone took more than 25 minutes.
-coverage-top:
-ifeq ($(COV_TOP),1)
-	@echo "== coverage: top-level tests"
-	@mkdir -p $(COV_BUILD)/data
-	@$(MAKE) --no-print-directory coverage-top-run BUILD=$(COV_BUILD) \
-	  || echo "top-build" >> $(COV_BUILD)/failed.txt
-else
-	@echo "== coverage: top-level tests left out (COV_TOP=$(COV_TOP))"
-endif
+# One unit test rebuilt with coverage in a folder of its own. A failure is noted
+# and the other tests go on
+$(addprefix cov-unit-,$(COV_UNITS)): cov-unit-%:
+	@echo "== coverage: test-$*"
+	@mkdir -p $(COV_BUILD)/units
+	@echo "bind tb_$* mrs_cov_file u_cov_file ();" > $(COV_BUILD)/units/bind_$*.sv
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory test-$* BUILD=$(COV_BUILD)/units JOBS=1 \
+	     VL_SIM='$(COV_SIM) $(COV_BUILD)/units/bind_$*.sv' \
+	     VL_RUN='$(VL_RUN) +verilator+coverage+file+$(CURDIR)/$(COV_DATA)/$*.dat' \
+	     >$(COV_BUILD)/units/$*.log 2>&1; then \
+	  echo "test-$*: passed in $$(( $$(date +%s) - start )) s"; \
+	else \
+	  tail -30 $(COV_BUILD)/units/$*.log; \
+	  echo "test-$*: FAILED under coverage (log in $(COV_BUILD)/units/$*.log)"; \
+	  echo "test-$*" >> $(COV_FAILED); \
+	fi
 
-COV_TOP_SCENES = $(foreach test,$(sort $(patsubst late_config,resets,$(TOP_CI_TESTS))),\
-                   $(TOP_SCENES)/$(test)/scene.txt)
+# Top-level testbench with coverage of the RTL. Verilator only writes the C++
+# here, and the compile joins this make's job slots. The set-up code, which
+# registers every coverage point, is compiled without optimization, because it
+# is large and runs once.
+$(COV_TOP_SIM): $(TOP_RTL_SRC) $(COV_TOP_SRC) $(TOP_HEADERS) $(COV_SRC)
+	@echo "== coverage: top-level testbench"
+	@rm -rf $(COV_TOP_OBJ)
+	@mkdir -p $(COV_TOP_OBJ)
+	@start=$$(date +%s); \
+	$(VERILATOR) $(filter-out --build -j $(TOP_JOBS) -O2,$(TOP_VL_FLAGS)) $(COV_FLAGS) \
+	  --output-groups 16 -Mdir $(COV_TOP_OBJ) -o mrs_top_tb $(abspath $(COV_TOP_SRC)) \
+	  >$(COV_BUILD)/top/build.log 2>&1 || (tail -30 $(COV_BUILD)/top/build.log; exit 1); \
+	echo "== coverage: top-level testbench written in $$(( $$(date +%s) - start )) s"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -C $(COV_TOP_OBJ) -f Vmrs_top.mk mrs_top_tb \
+	  OPT_SLOW=-O0 OPT_FAST=-O2 OPT_GLOBAL=-O2 >>$(COV_BUILD)/top/build.log 2>&1 || \
+	  (tail -30 $(COV_BUILD)/top/build.log; exit 1); \
+	echo "== coverage: top-level testbench compiled in $$(( $$(date +%s) - start )) s"
 
-coverage-top-run: $(COV_TOP_SCENES)
-	@mkdir -p $(TOP_BUILD)/line
-	@echo "== coverage: building the top-level testbench"
-	$(VERILATOR) $(subst -O2,,$(TOP_VL_FLAGS)) --coverage-line -MAKEFLAGS "OPT_SLOW=-O0" \
-	  -Mdir $(TOP_BUILD)/line -o mrs_top_tb \
-	  $(abspath $(TOP_HARNESS_SRC) $(TOP_MODEL_SRC)) >$(TOP_BUILD)/line.log 2>&1 || \
-	  (tail -30 $(TOP_BUILD)/line.log; exit 1)
-	@for test in $(TOP_CI_TESTS); do \
-	  scene=$$test; [ $$test = late_config ] && scene=resets; \
-	  echo "== coverage: top-$$test"; \
-	  $(TOP_BUILD)/line/mrs_top_tb +test=$$test +scene=$(TOP_SCENES)/$$scene $(TOP_RUN_FLAGS) \
-	    +coverage=$(CURDIR)/$(COV_BUILD)/data/top_$$test.dat >$(TOP_BUILD)/$$test.log 2>&1 \
-	    || echo "top-$$test" >> $(CURDIR)/$(COV_BUILD)/failed.txt; \
-	  tail -1 $(TOP_BUILD)/$$test.log; \
-	done
+coverage-top-build: $(COV_TOP_SIM)
 
+# One top-level test on the coverage build, with the scene and options of its
+# CI target
+$(foreach test,$(COV_TOP_TESTS),\
+  $(eval cov-top-$(test): $(TOP_SCENES)/$(or $(TOP_SCENE_$(test)),$(test))/scene.txt))
+
+$(addprefix cov-top-,$(COV_TOP_TESTS)): cov-top-%: $(COV_TOP_SIM)
+	@echo "== coverage: top-$*"
+	@start=$$(date +%s); \
+	if $(COV_TOP_SIM) +test=$* +scene=$(TOP_SCENES)/$(or $(TOP_SCENE_$*),$*) $(TOP_RUN_FLAGS) \
+	     $(TOP_ARGS_$*) +coverage=$(CURDIR)/$(COV_DATA)/top_$*.dat >$(COV_BUILD)/top/$*.log 2>&1; then \
+	  tail -1 $(COV_BUILD)/top/$*.log; echo "top-$*: passed in $$(( $$(date +%s) - start )) s"; \
+	elif echo " $(TOP_KNOWN_FAIL) " | grep -q " $* "; then \
+	  grep -E "ERROR|FAIL" $(COV_BUILD)/top/$*.log | head -10; \
+	  echo "top-$*: failed, listed as a known issue"; \
+	else \
+	  grep -E "ERROR|FAIL" $(COV_BUILD)/top/$*.log | head -20; \
+	  echo "top-$*: FAILED under coverage (log in $(COV_BUILD)/top/$*.log)"; \
+	  echo "top-$*" >> $(COV_FAILED); \
+	fi
+
+# Tests of "make test" that measure no RTL, such as the model checks
+$(addprefix cov-plain-,$(COV_PLAIN)): cov-plain-%:
+	@if $(MAKE) --no-print-directory $*; then :; else echo "$*" >> $(COV_FAILED); fi
+
+# Merge every data file and judge the figures and cover points
 coverage-report:
-	@echo "== coverage: merging $$(ls $(COV_BUILD)/data/*.dat 2>/dev/null | wc -l) data files"
-	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_BUILD)/data/*.dat
+	@echo "== coverage: merging $$(ls $(COV_DATA)/*.dat 2>/dev/null | wc -l) data files"
+	@ls $(COV_DATA)/*.dat >/dev/null 2>&1 || (echo "coverage: FAILED: no data files"; exit 1)
+	verilator_coverage --write $(COV_BUILD)/merged.dat $(COV_DATA)/*.dat
+	@rm -rf $(COV_BUILD)/annotated
 	verilator_coverage --annotate $(COV_BUILD)/annotated $(COV_BUILD)/merged.dat >/dev/null
 	$(PYTHON) dv/coverage/report.py $(COV_BUILD)/merged.dat \
-	  --exclusions dv/coverage/exclusions.txt --sources $(RTL_F) \
-	  --failed $(COV_BUILD)/failed.txt --out $(COV_BUILD)/report.txt
+	  --exclusions dv/coverage/exclusions.txt --sources $(RTL_F) --covers $(COV_COVERS) \
+	  --failed $(COV_FAILED) --out $(COV_BUILD)/report.txt

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-# Line and branch coverage of the RTL per unit
+# Line, branch and cover point report of the RTL
 
 import argparse
 import fnmatch
@@ -9,6 +9,8 @@ from collections import defaultdict
 from pathlib import Path
 
 TARGET = 90.0
+COVER_DECL = re.compile(r"^\s*(\w+)\s*:\s*cover\s+property\b")
+MODULE_DECL = re.compile(r"^\s*module\s+(\w+)")
 
 
 def read_exclusions(path):
@@ -49,13 +51,18 @@ def lines_of(span):
 
 
 def read_points(path, root):
-    """Coverage points of one merged data file, keyed by source position."""
+    """Line, branch and cover points of one merged data file."""
     line_hits = defaultdict(int)
     branch_hits = defaultdict(int)
+    user_hits = defaultdict(int)
     pattern = re.compile(r"^C '(.*)' (\d+)$")
+    unparsed = 0
     for raw in Path(path).read_text(errors="replace").splitlines():
+        if not raw.startswith("C "):
+            continue
         match = pattern.match(raw)
         if not match:
+            unparsed += 1
             continue
         fields = {}
         for item in match.group(1).split("\x01"):
@@ -73,7 +80,27 @@ def read_points(path, root):
         elif kind == "branch":
             key = (name, int(fields.get("l", "0")), fields.get("n", ""), fields.get("o", ""))
             branch_hits[key] += count
-    return line_hits, branch_hits
+        elif kind == "user":
+            module = fields.get("page", "").split("/")[-1]
+            user_hits[(module, fields.get("o", ""))] += count
+    if unparsed:
+        sys.exit(f"coverage: {unparsed} lines of {path} could not be read")
+    return line_hits, branch_hits, user_hits
+
+
+def declared_covers(files):
+    """Cover points named in the checker sources, as (module, label, source)."""
+    points = []
+    for path in files:
+        module = None
+        for number, raw in enumerate(Path(path).read_text().splitlines(), 1):
+            found = MODULE_DECL.match(raw)
+            if found:
+                module = found.group(1)
+            found = COVER_DECL.match(raw)
+            if found:
+                points.append((module, found.group(1), f"{path}:{number}"))
+    return points
 
 
 def design_files(list_file):
@@ -99,14 +126,19 @@ def main():
     parser = argparse.ArgumentParser(description="Coverage of rtl/ per unit")
     parser.add_argument("data", help="merged coverage data")
     parser.add_argument("--exclusions", required=True)
-    parser.add_argument("--sources", help="file list of the shipped design, for files never measured")
+    parser.add_argument("--sources", required=True,
+                        help="file list of the shipped design, for files never measured")
+    parser.add_argument("--covers", nargs="+", required=True,
+                        help="checker sources whose cover points must all be hit")
     parser.add_argument("--failed", help="file naming test runs that failed")
     parser.add_argument("--out", help="report file")
     args = parser.parse_args()
 
     root = str(Path.cwd()) + "/"
     rules = read_exclusions(args.exclusions)
-    line_hits, branch_hits = read_points(args.data, root)
+    line_hits, branch_hits, user_hits = read_points(args.data, root)
+    rows = []
+    problems = []
 
     # Keep rtl/ only, without the excluded files and lines
     units = defaultdict(lambda: [0, 0, 0, 0])
@@ -130,12 +162,8 @@ def main():
         units[unit_of(name)][2] += count > 0
         units[unit_of(name)][3] += 1
 
-    if not units:
-        print("coverage: no RTL coverage points found; no figure can be given")
-        return 1
-
     # Table per unit and in total
-    rows = [f"{'unit':<12} {'lines':>15} {'':>7} {'branches':>15}"]
+    rows.append(f"{'unit':<12} {'lines':>15} {'':>7} {'branches':>15}")
     totals = [0, 0, 0, 0]
     for unit in sorted(units):
         hit, total, bhit, btotal = units[unit]
@@ -147,37 +175,63 @@ def main():
     rows.append(f"{'total':<12} {totals[0]:>7}/{totals[1]:<7} {line_pct:6.1f}% "
                 f"{totals[2]:>7}/{totals[3]:<7} {branch_pct:6.1f}%")
     rows.append(f"{excluded_count} lines excluded by {args.exclusions}")
+    if not units or totals[1] == 0 or totals[3] == 0:
+        problems.append("no RTL line or branch points found, so no figure can be given")
 
     # Design files that no test build compiled
-    if args.sources:
-        shipped = list(design_files(args.sources))
-        missing = [name for name in shipped
-                   if name not in measured and not excluded(rules, name, 0)
-                   and Path(name).exists()
-                   and re.search(r"\balways", Path(name).read_text(errors="replace"))]
-        for name in missing:
-            rows.append(f"not measured: {name} (in no test build)")
-        if missing:
-            rows.append(f"coverage: {len(missing)} design files have no data, so the total "
-                        "is not complete and the target cannot be judged")
-            print("\n".join(rows))
-            if args.out:
-                Path(args.out).write_text("\n".join(rows) + "\n")
-            return 1
+    shipped = list(design_files(args.sources))
+    if not shipped:
+        problems.append(f"no design files listed in {args.sources}")
+    for name in shipped:
+        if not Path(name).exists():
+            problems.append(f"design file {name} is missing")
+        elif (name not in measured and not excluded(rules, name, 0)
+              and re.search(r"\balways", Path(name).read_text(errors="replace"))):
+            problems.append(f"{name} has no data (in no test build), so the total is not complete")
 
+    # Cover points, summed over every instance and test
+    rows.append("")
+    rows.append(f"{'cover point':<44} {'hits':>10}")
+    declared = declared_covers(args.covers)
+    if not declared:
+        problems.append("no cover points declared")
+    for module, label, source in declared:
+        key = (module, label)
+        name = f"{module}.{label}"
+        if key not in user_hits:
+            rows.append(f"{name:<44} {'no data':>10}")
+            problems.append(f"cover point {name} ({source}) is in no test build")
+            continue
+        hits = user_hits[key]
+        rows.append(f"{name:<44} {hits:>10}")
+        if hits == 0:
+            problems.append(f"cover point {name} ({source}) was not hit")
+    known = {(module, label) for module, label, _ in declared}
+    for module, label in sorted(user_hits):
+        if (module, label) not in known and not module.endswith("_chk"):
+            rows.append(f"{module + '.' + label:<44} {user_hits[(module, label)]:>10}")
+
+    # Tests that failed in the coverage builds
     if args.failed and Path(args.failed).exists():
         for name in Path(args.failed).read_text().split():
-            rows.append(f"test failed under coverage: {name}; its figures count what ran")
+            problems.append(f"test failed under coverage: {name}")
 
-    met = line_pct >= TARGET and branch_pct >= TARGET
-    verdict = (f"coverage: target of {TARGET:.0f}% lines and branches "
-               f"{'met' if met else 'MISSED'} (lines {line_pct:.1f}%, branches {branch_pct:.1f}%)")
-    rows.append(verdict)
+    if line_pct < TARGET:
+        problems.append(f"lines {line_pct:.1f}% below the {TARGET:.0f}% target")
+    if branch_pct < TARGET:
+        problems.append(f"branches {branch_pct:.1f}% below the {TARGET:.0f}% target")
+
+    rows.append("")
+    for problem in problems:
+        rows.append(f"coverage: FAILED: {problem}")
+    rows.append(f"coverage: lines {line_pct:.1f}%, branches {branch_pct:.1f}%, "
+                f"target {TARGET:.0f}%, {sum(1 for k in declared if user_hits.get(k[:2], 0))} "
+                f"of {len(declared)} cover points hit: {'FAILED' if problems else 'passed'}")
     report = "\n".join(rows) + "\n"
     print(report, end="")
     if args.out:
         Path(args.out).write_text(report)
-    return 0
+    return 1 if problems else 0
 
 
 if __name__ == "__main__":

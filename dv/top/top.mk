@@ -23,6 +23,12 @@ TOP_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(TOP_SEED) +seed=$(TOP
 TOP_CI_TESTS   := frames geometry aborts errors ring_full stall resets late_config
 TOP_KNOWN_FAIL ?=
 
+# Scene and options of the CI tests that differ from the test's own name
+TOP_SCENE_late_config := resets
+TOP_ARGS_frames       := +cube_check=1
+TOP_ARGS_geometry     := +cube_check=1
+TOP_ARGS_resets       := +reset_cases=3
+
 TOP_TESTS += top-model $(addprefix top-,$(TOP_CI_TESTS))
 
 .PHONY: top-model top-model-full top-resets-all top-build top-latency top-overflow latency top-latency_cap latency-cap $(addprefix top-,$(TOP_CI_TESTS))
@@ -72,10 +78,10 @@ define top_run
 endef
 
 top-frames: top-build $(TOP_SCENES)/frames/scene.txt
-	$(call top_run,frames,frames,+cube_check=1)
+	$(call top_run,frames,frames,$(TOP_ARGS_frames))
 
 top-geometry: top-build $(TOP_SCENES)/geometry/scene.txt
-	$(call top_run,geometry,geometry,+cube_check=1)
+	$(call top_run,geometry,geometry,$(TOP_ARGS_geometry))
 
 top-aborts: top-build $(TOP_SCENES)/aborts/scene.txt
 	$(call top_run,aborts,aborts,)
@@ -90,7 +96,7 @@ top-stall: top-build $(TOP_SCENES)/stall/scene.txt
 	$(call top_run,stall,stall,)
 
 top-resets: top-build $(TOP_SCENES)/resets/scene.txt
-	$(call top_run,resets,resets,+reset_cases=3)
+	$(call top_run,resets,resets,$(TOP_ARGS_resets))
 
 # Every reset case, outside CI
 top-resets-all: top-build $(TOP_SCENES)/resets/scene.txt

@@ -1,0 +1,217 @@
+Test plan
+=========
+
+Every unit of Motueka-RSP has a testbench of its own that compares the unit
+with a model written from the specification, and the top-level testbench runs
+the whole block against the bit-accurate reference model in ``dv/model``. The
+tests of each feature are listed below with the cover points that show that the
+feature was exercised. No expected value is taken from the design.
+
+Running the tests
+-----------------
+
+``make test`` runs the unit tests and the top-level CI tests. ``make coverage``
+runs the same tests once more on builds with line, branch and cover point
+coverage, in parallel, and CI uses it as its test run. Its report lists the
+line and branch figures of each unit and every cover point with its hit count.
+It fails when a test fails, when lines or branches of the RTL are below 90%,
+when a cover point is not hit, or when a figure cannot be produced (see
+``dv/coverage/README.rst``).
+
+Cover points are ``cover property`` statements in the checker modules of
+``dv/coverage``, which are bound to the design in the coverage builds only. A
+point is counted in every build that contains its module, so a unit test and a
+top-level test can both hit it.
+
+Tests
+-----
+
+The unit tests are named ``test-<unit>`` and the top-level tests ``top-<name>``
+after their make targets. Tests marked (not CI) run only through their own
+target.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 26 26
+
+   * - Feature or corner case
+     - Specification
+     - Tests
+     - Cover points
+   * - Register reset values, unmapped addresses, writes to read-only registers
+     - interface, Registers
+     - ``test-ctrl``, ``top-geometry``
+     -
+   * - APB wait state, byte strobes, read of a counter as it updates, W1C against
+       an event in the same cycle
+     - interface, Registers, Meeting points
+     - ``test-ctrl``, ``top-geometry``
+     -
+   * - ``rst_n`` alone with transfers in flight, the port guard drains them
+     - interface, Resets
+     - ``top-resets``, ``test-mem`` (reset runs), ``test-ctrl``, ``formal``
+       (guard)
+     - ``mrs_top_cover.reset_rst_n_alone``
+   * - ``axi_rst_n`` alone with transfers in flight
+     - interface, Resets
+     - ``top-resets``, ``test-ctrl``
+     - ``mrs_top_cover.reset_axi_rst_n_alone``
+   * - Both resets together with transfers in flight
+     - interface, Resets
+     - ``top-resets``, ``test-ctrl``
+     - ``mrs_top_cover.reset_both``
+   * - APB transfer and stream beat around a reset, port table of the reset
+     - interface, Resets
+     - ``top-resets``, ``test-ctrl``
+     -
+   * - Stream discarded until the first commit, late configuration
+     - interface, Resets and Configuration
+     - ``top-late_config``, ``test-ingest``
+     -
+   * - Short line abort
+     - interface, Sample stream
+     - ``top-aborts``, ``test-ingest``
+     - ``mrs_ingest_cover.abort_short_line``
+   * - Long line abort
+     - interface, Sample stream
+     - ``top-aborts``, ``test-ingest``
+     - ``mrs_ingest_cover.abort_long_line``
+   * - Bad line marker (TUSER receiver, slot or loop) abort
+     - interface, Sample stream
+     - ``top-aborts``, ``test-ingest``
+     - ``mrs_ingest_cover.abort_bad_marker``
+   * - Truncated frame, ended by the next frame start
+     - interface, Sample stream
+     - ``top-aborts``, ``test-ingest``
+     - ``mrs_ingest_cover.abort_truncated_frame``
+   * - Frame without its frame start, beats discarded and counted
+     - interface, Sample stream
+     - ``top-aborts``, ``test-ingest``
+     - ``mrs_ingest_cover.missing_frame_start``
+   * - Aborted frame passes the later stages and gets a summary with the aborted
+       flag
+     - interface, Sample stream and Sequencing
+     - ``top-aborts``, ``test-ctrl``, ``test-cfar``, ``test-pcw``
+     -
+   * - Frame start waiting for admission, ``CNT_STALL``, ``s_axis_tready`` low
+     - interface, Sample stream and Meeting points
+     - ``top-stall``, ``test-ingest``
+     -
+   * - A frame admitted while the previous angle stage drains
+     - interface, Sequencing
+     - ``top-stall``, ``test-ctrl``
+     - ``mrs_ctrl_cover.frame_while_angle_drains``
+   * - DC removal, clip flags, interference zeroing with its taper
+     - datapath, Ingest
+     - ``test-ingest``, ``top-frames``, ``top-geometry``
+     -
+   * - Pending set, commit, armed set, writes refused while armed, commit of bad
+       geometry
+     - interface, Configuration
+     - ``test-ctrl``, ``top-geometry``
+     -
+   * - Pending-set write, commit or table write decided in the admission cycle
+     - interface, Configuration and Meeting points
+     - ``test-ctrl``
+     -
+   * - Table writes with auto-increment, strobes, index past the end
+     - interface, Tables
+     - ``test-ctrl``, ``top-geometry``
+     -
+   * - Table-set switch between frames, write to a set in use refused
+     - interface, Tables
+     - ``top-geometry``, ``test-ctrl``
+     - ``mrs_ctrl_cover.table_set_switch``
+   * - Large tables written under ``ANGLE_HOLD``, refused without it
+     - interface, Tables
+     - ``test-ctrl``, ``top-geometry``
+     -
+   * - Stage order, two frames in flight, buffer owners, ``ANGLE_HOLD``
+     - interface, Sequencing
+     - ``test-ctrl``, ``top-stall``, ``top-frames``
+     -
+   * - Request for a buffer that its client does not own
+     - interface, Sequencing
+     - ``test-mem`` (refusal runs)
+     -
+   * - Range cube, Doppler cube and ring layouts in memory
+     - interface, Memory layouts
+     - ``top-frames``, ``top-geometry`` (both cubes compared every frame)
+     -
+   * - AXI bursts (INCR, 32-byte beats, no 4 KB crossing), 32 reads and 32
+       writes outstanding, round robin between clients
+     - interface, Ports; datapath, Memory engine
+     - ``test-mem``, every top-level test (harness checks)
+     -
+   * - Records and summaries, frame and sequence numbers
+     - interface, Descriptor ring
+     - ``test-pcw``, ``top-frames``
+     -
+   * - Ring full: the writer stops, ``STATUS.RING_FULL`` and its interrupt
+     - interface, Descriptor ring
+     - ``top-ring_full``, ``test-pcw``
+     - ``mrs_pcw_cover.ring_full``
+   * - Ring write error: the head still advances, the summary counts it
+     - interface, Errors
+     - ``top-errors``, ``test-pcw``
+     -
+   * - Interrupt coalescing by count and by timeout
+     - interface, Interrupts
+     - ``test-pcw``, ``top-geometry``
+     -
+   * - SLVERR on a snapshot read: flagged record, angles zero
+     - interface, Errors
+     - ``top-errors``, ``test-snap``
+     - ``mrs_top_cover.slverr_on_snapshot_read``
+   * - DECERR on a snapshot read, tile read error, cube write error
+     - interface, Errors
+     - ``top-errors``, ``test-doppler``
+     -
+   * - Range FFT window, shift schedule, rounding and saturation
+     - datapath, Range FFT
+     - ``test-range_fft``, ``top-frames``, ``sqnr`` (not CI)
+     -
+   * - Doppler FFT, TDM phase step, NCI power and saturation
+     - datapath, Doppler
+     - ``test-doppler``, ``top-frames``
+     -
+   * - CFAR CA and OS modes, guard and training cells, plateaus and ties
+     - datapath, CFAR
+     - ``test-cfar``, ``top-frames``
+     -
+   * - Doppler wrap in the CFAR window
+     - datapath, CFAR
+     - ``test-cfar``, ``top-frames``
+     - ``mrs_cfar_cover.doppler_wrap_in_window``
+   * - Detection at range bin 0
+     - datapath, CFAR
+     - ``test-cfar``, ``top-frames``
+     - ``mrs_cfar_cover.range_bin_0``
+   * - List overflow: more than 4,096 detections, lowest SNR dropped
+     - datapath, CFAR; interface, Errors
+     - ``test-cfar``, ``top-overflow`` (not CI)
+     - ``mrs_cfar_cover.list_overflow``
+   * - Snapshot fetch and calibration
+     - datapath, Snapshot fetch
+     - ``test-snap``
+     -
+   * - Azimuth and elevation beamformer and its SNR
+     - datapath, Beamformer
+     - ``test-bf``
+     -
+   * - DML1 argmax, refinement and residual test
+     - datapath, DML
+     - ``test-dml``, ``top-frames``
+     - ``mrs_dml_cover.two_target_request``
+   * - Target beyond the steering-grid edge
+     - datapath, DML
+     - ``test-dml``, ``top-frames``
+     - ``mrs_dml_cover.target_beyond_grid_edge``
+   * - DML2 two-target decision
+     - datapath, DML
+     - ``test-dml``, ``top-stall``
+     -
+   * - DML2 request cap reached
+     - datapath, DML; interface, Frame summary
+     - ``test-dml``, ``top-stall``
+     - ``mrs_dml_cover.dml2_request_cap_reached``

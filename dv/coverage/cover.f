@@ -1,0 +1,7 @@
+dv/coverage/mrs_top_cover.sv
+dv/coverage/mrs_ingest_cover.sv
+dv/coverage/mrs_cfar_cover.sv
+dv/coverage/mrs_dml_cover.sv
+dv/coverage/mrs_pcw_cover.sv
+dv/coverage/mrs_ctrl_cover.sv
+dv/coverage/mrs_cover_bind.sv

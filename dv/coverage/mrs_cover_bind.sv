@@ -1,0 +1,70 @@
+// Cover point binds
+
+bind mrs_top mrs_top_cover u_top_cover (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .axi_rst_n    (axi_rst_n),
+  .s_axis_tvalid(s_axis_tvalid),
+  .m_axi_awvalid(m_axi_awvalid),
+  .m_axi_awready(m_axi_awready),
+  .m_axi_wvalid (m_axi_wvalid),
+  .m_axi_bvalid (m_axi_bvalid),
+  .m_axi_bready (m_axi_bready),
+  .m_axi_arvalid(m_axi_arvalid),
+  .m_axi_arready(m_axi_arready),
+  .m_axi_rvalid (m_axi_rvalid),
+  .m_axi_rready (m_axi_rready),
+  .m_axi_rid    (m_axi_rid),
+  .m_axi_rresp  (m_axi_rresp),
+  .m_axi_rlast  (m_axi_rlast)
+);
+
+bind mrs_ingest_rx mrs_ingest_cover u_cover (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .configured            (cfg.configured),
+  .idle                  (state == ST_IDLE),
+  .accept                (accept),
+  .bad_beat              (bad_beat),
+  .tags_match            (tags_match),
+  .beat_last             (beat_last),
+  .at_last_beat          (at_last_beat),
+  .frame_start_abort     (frame_start_abort),
+  .frame_start_first_line(!user.frame_start && (user.rx == '0) && (user.tx == '0) &&
+                          (user.loop == '0) && beat_valid)
+);
+
+bind mrs_cfar mrs_cfar_cover u_cover (
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .overflow((state == ST_FIRST) && cell_last && ((found + DET_CNT_W'(cell_hit)) > DET_CNT_W'(DET_MAX))),
+  .hit     (cell_hit),
+  .range   (cell_det.range),
+  .doppler (cell_det.doppler),
+  .reach   (DOPPLER_W'(reach))
+);
+
+bind mrs_dml1 mrs_dml_cover u_cover (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .done      (done),
+  .read_error(ctx.read_error),
+  .edge_hit  (best_edge),
+  .wanted    (wanted),
+  .below_cap (below_cap)
+);
+
+bind mrs_pcw mrs_pcw_cover u_cover (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .full (ring_full)
+);
+
+bind mrs_ctrl_seq mrs_ctrl_cover u_cover (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .admit      (admit),
+  .armed      (armed),
+  .set_changes((pending.table_set != ctx_q[!slot].table_set) && (frame_next_q != '0)),
+  .angle_busy (angle_busy_q)
+);
