@@ -8,7 +8,8 @@ COV_DATA   := $(COV_BUILD)/data
 COV_FAILED := $(COV_BUILD)/failed.txt
 COV_COVERS := $(filter %_cover.sv,$(shell cat dv/coverage/cover.f))
 COV_SRC    := $(wildcard dv/coverage/*.sv) dv/coverage/cover.f dv/coverage/coverage.vlt
-COV_FLAGS  := --coverage-line --coverage-user dv/coverage/coverage.vlt -f dv/coverage/cover.f
+COV_FLAGS  := --coverage-line --coverage-user --output-split-cfuncs 2000 \
+              dv/coverage/coverage.vlt -f dv/coverage/cover.f
 
 # Unit builds compile on one thread each, and the unit jobs share COV_JOBS
 COV_SIM    = $(subst -j $(JOBS),-j 1,$(VL_SIM)) $(COV_FLAGS) \
@@ -33,11 +34,19 @@ coverage:
 	@rm -rf $(COV_DATA) $(COV_FAILED) $(COV_BUILD)/units
 	@mkdir -p $(COV_DATA)
 	@start=$$(date +%s); \
+	$(if $(COV_TOP_TESTS),$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-top-build || \
+	  echo "coverage-top-build" >> $(COV_FAILED);) \
 	$(MAKE) --no-print-directory -k -j $(COV_JOBS) -O coverage-run || echo "coverage-run" >> $(COV_FAILED); \
-	echo "== coverage: tests done in $$(( $$(date +%s) - start )) s"
+	jobs=$(words $(COV_TOP_TESTS) $(COV_UNITS) $(COV_PLAIN)); \
+	failed=$$(cat $(COV_FAILED) 2>/dev/null | wc -l); \
+	echo "== coverage: tests done in $$(( $$(date +%s) - start )) s"; \
+	echo "coverage: $$((jobs - failed)) passed, $$failed failed"
 	@$(MAKE) --no-print-directory coverage-report
 
-# The top-level build comes first, because it takes longest
+# The top-level build runs first and alone, because its compile spreads over
+# every slot, and its tests come first in the list. Make starts a target whose
+# prerequisite another job is still building only after it has started every
+# other target of the list, so the tests would otherwise wait for the units.
 coverage-run: $(addprefix cov-top-,$(COV_TOP_TESTS)) $(addprefix cov-unit-,$(COV_UNITS)) \
               $(addprefix cov-plain-,$(COV_PLAIN))
 
@@ -60,9 +69,10 @@ $(addprefix cov-unit-,$(COV_UNITS)): cov-unit-%:
 	fi
 
 # Top-level testbench with coverage of the RTL. Verilator only writes the C++
-# here, and the compile joins this make's job slots. The set-up code, which
-# registers every coverage point, is compiled without optimization, because it
-# is large and runs once.
+# here, in small files and functions, and the compile joins this make's job
+# slots. Unsplit, a few functions of many thousand lines took the compiler
+# minutes each at -O2. The set-up code, which registers every coverage point,
+# is compiled without optimization, because it is large and runs once.
 $(COV_TOP_SIM): $(TOP_RTL_SRC) $(COV_TOP_SRC) $(TOP_HEADERS) $(COV_SRC)
 	@echo "== coverage: top-level testbench"
 	@rm -rf $(COV_TOP_OBJ)

@@ -66,5 +66,6 @@ bind mrs_ctrl_seq mrs_ctrl_cover u_cover (
   .admit      (admit),
   .armed      (armed),
   .set_changes((pending.table_set != ctx_q[!slot].table_set) && (frame_next_q != '0)),
+  .acquiring  (acq_busy),
   .angle_busy (angle_busy_q)
 );

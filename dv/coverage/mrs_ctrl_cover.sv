@@ -6,6 +6,7 @@ module mrs_ctrl_cover (
   input logic admit,
   input logic armed,
   input logic set_changes,
+  input logic acquiring,
   input logic angle_busy
 );
 
@@ -13,7 +14,8 @@ module mrs_ctrl_cover (
   table_set_switch: cover property (@(posedge clk) disable iff (!rst_n)
     admit && armed && set_changes);
 
+  // One frame's beats arriving while the angle stage of another runs
   frame_while_angle_drains: cover property (@(posedge clk) disable iff (!rst_n)
-    admit && angle_busy);
+    acquiring && angle_busy);
 
 endmodule
