@@ -97,7 +97,7 @@ target.
      - interface, Sample stream and Meeting points
      - ``top-stall``, ``test-ingest``
      -
-   * - A frame admitted while the previous angle stage drains
+   * - A frame arriving while the previous angle stage drains
      - interface, Sequencing
      - ``top-stall``, ``test-ctrl``
      - ``mrs_ctrl_cover.frame_while_angle_drains``
@@ -202,7 +202,7 @@ target.
    * - DML1 argmax, refinement and residual test
      - datapath, DML
      - ``test-dml``, ``top-frames``
-     - ``mrs_dml_cover.two_target_request``
+     -
    * - Target beyond the steering-grid edge
      - datapath, DML
      - ``test-dml``, ``top-frames``
@@ -210,7 +210,7 @@ target.
    * - DML2 two-target decision
      - datapath, DML
      - ``test-dml``, ``top-stall``
-     -
+     - ``mrs_dml_cover.two_target_request``
    * - DML2 request cap reached
      - datapath, DML; interface, Frame summary
      - ``test-dml``, ``top-stall``

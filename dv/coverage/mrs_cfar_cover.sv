@@ -1,8 +1,10 @@
 // CFAR cover points
 
-module mrs_cfar_cover
-  import mrs_pkg::*;
-(
+module mrs_cfar_cover #(
+  parameter int unsigned RANGE_W   = 8,
+  parameter int unsigned DOPPLER_W = 7,
+  parameter int unsigned N_DOPPLER = 128
+) (
   input logic                 clk,
   input logic                 rst_n,
   input logic                 overflow,

@@ -1,6 +1,8 @@
 // Cover point binds
 
-bind mrs_top mrs_top_cover u_top_cover (
+bind mrs_top mrs_top_cover #(
+  .AXI_ID_W(mrs_pkg::AXI_ID_W)
+) u_top_cover (
   .clk          (clk),
   .rst_n        (rst_n),
   .axi_rst_n    (axi_rst_n),
@@ -34,7 +36,11 @@ bind mrs_ingest_rx mrs_ingest_cover u_cover (
                           (user.loop == '0) && beat_valid)
 );
 
-bind mrs_cfar mrs_cfar_cover u_cover (
+bind mrs_cfar mrs_cfar_cover #(
+  .RANGE_W  (mrs_pkg::RANGE_W),
+  .DOPPLER_W(mrs_pkg::DOPPLER_W),
+  .N_DOPPLER(mrs_pkg::N_DOPPLER)
+) u_cover (
   .clk     (clk),
   .rst_n   (rst_n),
   .overflow((state == ST_FIRST) && cell_last && ((found + DET_CNT_W'(cell_hit)) > DET_CNT_W'(DET_MAX))),

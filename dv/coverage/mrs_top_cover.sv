@@ -1,8 +1,8 @@
 // Top-level cover points
 
-module mrs_top_cover
-  import mrs_pkg::*;
-(
+module mrs_top_cover #(
+  parameter int unsigned AXI_ID_W = 4
+) (
   input logic                clk,
   input logic                rst_n,
   input logic                axi_rst_n,
