@@ -349,6 +349,31 @@ module tb_pcw;
 
   int     consume_pct = 30;
   bit     consumer_paused = 0;
+  bit     pauses_wanted = 0;
+
+  // Pause the consumer three times when a step asks for it. This runs as a
+  // process of its own rather than a fork in the test steps, because the
+  // simulator's function splitting of the coverage build breaks a large
+  // coroutine that forks.
+  initial begin
+    int unsigned pause_cycles;
+    int unsigned run_cycles;
+    process::self().srandom(stream_seed(8));
+    forever begin
+      @(negedge clk);
+      if (pauses_wanted) begin
+        repeat (3) begin
+          pause_cycles = $urandom_range(600, 200);
+          run_cycles = $urandom_range(200, 50);
+          consumer_paused = 1;
+          repeat (pause_cycles) @(negedge clk);
+          consumer_paused = 0;
+          repeat (run_cycles) @(negedge clk);
+        end
+        pauses_wanted = 0;
+      end
+    end
+  end
 
   initial begin
     int unsigned consume_pick;
@@ -737,17 +762,9 @@ module tb_pcw;
 
     $display("-- ring full stall and resume");
     cfg.ring_size_log = 5'd4;
-    fork
-      run_frames(3, 40, 0);
-      begin
-        repeat (3) begin
-          consumer_paused = 1;
-          repeat ($urandom_range(600, 200)) @(negedge clk);
-          consumer_paused = 0;
-          repeat ($urandom_range(200, 50)) @(negedge clk);
-        end
-      end
-    join
+    pauses_wanted = 1;
+    run_frames(3, 40, 0);
+    while (pauses_wanted) @(negedge clk);
     if (full_cycles == 0) fail("the ring never filled");
 
     $display("-- coalescing by count");
