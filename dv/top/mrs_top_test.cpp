@@ -327,6 +327,7 @@ void test_resets(Testbench &tb, const Scene &scene) {
     uint32_t delay;
   };
   const Case cases[] = {{"rst_n during acquisition", true, false, 30000},
+                        {"axi_rst_n alone during acquisition", false, true, 30000},
                         {"axi_rst_n alone", false, true, 0},
                         {"both resets, ring writes in flight", true, true, 1},
                         {"rst_n during the later stages", true, false, 0},
@@ -504,7 +505,7 @@ int main(int argc, char **argv) {
   settings.cube_check = plusarg(argc, argv, "cube_check", "0") == "1";
   settings.watchdog = std::stoull(plusarg(argc, argv, "watchdog", "400000"));
   settings.progress = std::stoull(plusarg(argc, argv, "progress", "0"));
-  reset_cases = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "reset_cases", "5")));
+  reset_cases = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "reset_cases", "6")));
   if (plusarg(argc, argv, "fast_memory", "0") == "1") {
     settings.aw_ready = settings.w_ready = settings.ar_ready = 1.0;
     settings.r_gap = settings.stream_gap = 0.0;

@@ -27,7 +27,7 @@ TOP_KNOWN_FAIL ?=
 TOP_SCENE_late_config := resets
 TOP_ARGS_frames       := +cube_check=1
 TOP_ARGS_geometry     := +cube_check=1
-TOP_ARGS_resets       := +reset_cases=3
+TOP_ARGS_resets       := +reset_cases=4
 
 TOP_TESTS += top-model $(addprefix top-,$(TOP_CI_TESTS))
 
@@ -100,7 +100,7 @@ top-resets: top-build $(TOP_SCENES)/resets/scene.txt
 
 # Every reset case, outside CI
 top-resets-all: top-build $(TOP_SCENES)/resets/scene.txt
-	$(call top_run,resets,resets,+reset_cases=5)
+	$(call top_run,resets,resets,+reset_cases=6)
 
 top-late_config: top-build $(TOP_SCENES)/resets/scene.txt
 	$(call top_run,late_config,resets,)
