@@ -45,6 +45,38 @@ class Stimulus:
         self.lines.append(text)
 
 
+def edge_window(rng):
+    """Window words at the ends of their range, with random words between."""
+    words = rng.integers(0, 65536, 256)
+    words[0::4] = 65535
+    words[1::4] = 0
+    words[[0, 255]] = 65535
+    return words
+
+
+def make_window(rng, kind):
+    if kind == "random":
+        return rng.integers(0, 65536, 256)
+    if kind == "edges":
+        return edge_window(rng)
+    return hann_window()
+
+
+def sweep_frames(sweep):
+    """Frames that take every line length, kept bin count and RANGE_SHIFT value.
+
+    Frame k has N_s = 2 + 2 (k mod 128) and N_r = 2 + 2 ((37 k + 5) mod 128),
+    so 128 frames give every even length of both, and RANGE_SHIFT = 173 k mod
+    256, so 256 frames give every schedule. The window sets alternate.
+    """
+    frames = []
+    for k in range(sweep.get("count", 256)):
+        frames.append(dict(n_samp=2 + 2 * (k % 128), n_range=2 + 2 * ((37 * k + 5) % 128),
+                           shift=(173 * k) % 256, n_tx=1, n_loop=1, window_set=k % 2,
+                           kinds=sweep.get("kinds", ["noise"]), levels=sweep.get("levels", [3000])))
+    return frames
+
+
 def generate(cases, path):
     """Write the stimulus for every scenario of the case file."""
     stim = Stimulus()
@@ -55,18 +87,29 @@ def generate(cases, path):
         knobs = scenario.get("knobs", [0, 100, 100, 0, 0, 4, 4])
         stim.add("P " + " ".join(str(k) for k in knobs))
         window_set = scenario.get("window_set", 0)
-        if scenario.get("window") == "random":
+        loaded = {}
+        if "windows" in scenario:
+            for key, kind in scenario["windows"].items():
+                windows[int(key)] = make_window(rng, kind)
+                loaded[int(key)] = windows[int(key)]
+        elif scenario.get("window") == "random":
             windows[window_set] = rng.integers(0, 65536, 256)
         elif scenario.get("window") == "hann" or windows[window_set] is None:
             windows[window_set] = hann_window()
+        if not loaded:
+            loaded[window_set] = windows[window_set]
         stim.add("W")
-        for index, value in enumerate(windows[window_set]):
-            stim.add(f"T {window_set} {index} {int(value)}")
-        for frame in scenario["frames"]:
+        for table_set, words in loaded.items():
+            for index, value in enumerate(words):
+                stim.add(f"T {table_set} {index} {int(value)}")
+        frames = scenario.get("frames", [])
+        if "sweep" in scenario:
+            frames = frames + sweep_frames(scenario["sweep"])
+        for frame in frames:
             n_samp = frame["n_samp"]
             n_range = frame["n_range"]
             shift = frame["shift"]
-            stim.add(f"C {slot} {n_samp} {n_range} {shift} {window_set}")
+            stim.add(f"C {slot} {n_samp} {n_range} {shift} {frame.get('window_set', window_set)}")
             lines = frame["n_tx"] * frame["n_loop"] * N_RX
             sent = frame.get("lines", lines)
             reset_at = frame.get("reset_at")
@@ -301,6 +344,9 @@ def check(stim_path, dump_path):
         checker.fail(f"{len(dump)} dump segments, {len(frames)} stimulus segments")
     for index, (segment, result) in enumerate(zip(frames, dump)):
         checker.check_segment(index, segment, result, index == len(frames) - 1)
+    run = [frame for segment in frames for frame in segment if frame["lines"]]
+    print(f"frames with lines: {len(run)}, taking {len({f['n_samp'] for f in run})} values of N_s,"
+          f" {len({f['n_range'] for f in run})} of N_r, {len({f['shift'] for f in run})} of RANGE_SHIFT")
     sqnr = 10 * np.log10(checker.signal_energy / max(checker.error_energy, 1e-30))
     rms = np.sqrt(checker.error_energy / max(checker.bins, 1))
     print(f"lines {checker.lines}, saturated {checker.sat_lines}")

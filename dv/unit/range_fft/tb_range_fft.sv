@@ -67,13 +67,15 @@ module tb_range_fft;
     errors++;
   endtask
 
-  // Stream driver: inputs change on the falling edge, and a monitor counts
-  // the handshakes that the rising edge takes
-  longint unsigned accepted = 0;
-
-  always @(posedge clk) begin
-    if (smp.valid && smp.ready) accepted <= accepted + 1;
-  end
+  // Stream driver: inputs change on the falling edge
+  mrs_tb_stream_src #(
+    .W($bits(mrs_smp_t))
+  ) u_src (
+    .clk  (clk),
+    .valid(smp.valid),
+    .data (smp.data),
+    .ready(smp.ready)
+  );
 
   // Input rate over the first frame. The pipeline takes one sample per cycle,
   // so with a source that never pauses and an engine that is always ready no
@@ -105,21 +107,12 @@ module tb_range_fft;
   end
 
   task automatic send(input mrs_smp_t item);
-    longint unsigned taken;
-    while ((gap_pct != 0) && (($urandom % 100) < gap_pct)) begin
-      smp.valid = 1'b0;
-      @(negedge clk);
-    end
-    taken = accepted;
-    smp.valid = 1'b1;
-    smp.data = item;
-    do begin
-      @(negedge clk);
-    end while (accepted == taken);
+    u_src.gap_pct = gap_pct;
+    u_src.send(item);
   endtask
 
   task automatic stream_idle();
-    smp.valid = 1'b0;
+    u_src.idle();
   endtask
 
   task automatic wait_idle();
@@ -149,7 +142,7 @@ module tb_range_fft;
   task automatic do_reset(input int unsigned cycles);
     in_reset = 1'b1;
     rst_n = 1'b0;
-    smp.valid = 1'b0;
+    u_src.idle();
     tbl.wr = 1'b0;
     repeat (cycles) @(negedge clk);
     req_queue.delete();
@@ -189,8 +182,6 @@ module tb_range_fft;
 
     clk = 1'b0;
     rst_n = 1'b0;
-    smp.valid = 1'b0;
-    smp.data = '0;
     tbl.wr = 1'b0;
     tbl.id = '0;
     tbl.set = 1'b0;

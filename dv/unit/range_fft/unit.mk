@@ -8,7 +8,7 @@ RANGE_FFT_FILES := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/com
                    $(shell cat rtl/range_fft/range_fft.f) \
                    rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
                    $(shell cat rtl/range_fft/assert.f) \
-                   $(RANGE_FFT_DIR)/tb_range_fft.sv
+                   dv/unit/common/mrs_tb_stream_src.sv $(RANGE_FFT_DIR)/tb_range_fft.sv
 
 .PHONY: test-range_fft
 
