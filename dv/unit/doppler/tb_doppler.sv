@@ -2,28 +2,9 @@
 
 module tb_doppler;
   import mrs_pkg::*;
+  import mrs_tb_pkg::*;
 
-  localparam int unsigned RC_BEATS = N_BLOCK_MAX * N_TX_MAX * TILE_BEATS;
   localparam int unsigned TIMEOUT = 4_000_000;
-
-  typedef struct {
-    int block;
-    int tx;
-    logic [3:0] tag;
-    longint ready_at;
-  } tile_req_t;
-
-  typedef struct {
-    int   range;
-    int   doppler;
-    int   group;
-    logic slot;
-  } unit_req_t;
-
-  typedef struct {
-    longint ready_at;
-    logic   error;
-  } rsp_t;
 
   logic   clk;
   logic   rst_n;
@@ -32,6 +13,7 @@ module tb_doppler;
   mrs_cfg_if cfg ();
   mrs_tbl_if tbl ();
   mrs_stage_if stage ();
+  mrs_wr_if rc_wr ();
   mrs_rd_if tile_rd ();
   mrs_wr_if dc_wr ();
   mrs_nci_if nci ();
@@ -49,44 +31,38 @@ module tb_doppler;
     .evt    (evt)
   );
 
-  // Settings
-  string                      dir;
-  int                         out_fd;
-  int                         lat_min;
-  int                         lat_max;
-  int                         tile_ready_pct;
-  int                         tile_gap_pct;
-  int                         dc_req_ready_pct;
-  int                         dc_data_ready_pct;
-  int                         rsp_lat_min;
-  int                         rsp_lat_max;
-  bit                         shared_bw;
-  int                         failures;
+  // Memory model; the range cube is loaded from a file, so its write port idles
+  mrs_tb_mem u_mem (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rc_wr  (rc_wr),
+    .tile_rd(tile_rd),
+    .dc_wr  (dc_wr)
+  );
 
-  // Memory model state
-  logic      [AXI_DATA_W-1:0] rc_mem            [RC_BEATS];
-  bit                         tile_error        [int];
-  bit                         write_error       [int];
-  tile_req_t                  tile_queue        [       $];
-  int                         tile_beat;
-  unit_req_t                  unit_queue        [       $];
-  logic      [AXI_DATA_W-1:0] beat_queue        [       $];
-  rsp_t                       rsp_queue         [       $];
-  int                         beats_in_unit;
-  bit                         grant_read;
+  assign rc_wr.req_valid  = 1'b0;
+  assign rc_wr.req        = '0;
+  assign rc_wr.data_valid = 1'b0;
+  assign rc_wr.data       = '0;
+  assign rc_wr.data_last  = 1'b0;
+
+  // Settings
+  string  dir;
+  int     out_fd;
+  int     failures;
 
   // Current frame
-  int                         frame_index;
-  logic                       frame_slot;
-  int                         frame_n_tx;
-  int                         frame_n_range;
-  bit                         frame_aborted;
-  bit                         frame_active;
-  longint                     tiles_requested;
-  longint                     units_written;
-  longint                     read_beats;
-  longint                     write_beats;
-  longint                     busy_cycles;
+  int     frame_index;
+  logic   frame_slot;
+  int     frame_n_tx;
+  int     frame_n_range;
+  bit     frame_aborted;
+  bit     frame_active;
+  longint tiles_requested;
+  longint units_written;
+  longint read_beats;
+  longint write_beats;
+  longint busy_cycles;
 
   initial begin
     clk = 1'b0;
@@ -97,155 +73,46 @@ module tb_doppler;
     cycle <= cycle + 1;
   end
 
-  function automatic int rand_range(int low, int high);
-    if (high <= low) return low;
-    return low + int'($urandom_range(high - low));
-  endfunction
-
-  function automatic bit chance(int percent);
-    return int'($urandom_range(99)) < percent;
-  endfunction
-
-  function automatic int tile_key(int block, int tx, int beat);
-    return (block * N_TX_MAX + tx) * TILE_BEATS + beat;
-  endfunction
-
-  function automatic int cell_key(int range, int doppler, int group);
-    return (range * N_DOPPLER + doppler) * DC_GROUPS + group;
-  endfunction
-
   task automatic fail(string message);
     $display("tb_doppler: FAIL frame %0d cycle %0d: %s", frame_index, cycle, message);
     $fdisplay(out_fd, "FAIL %0d %s", frame_index, message);
     failures++;
   endtask
 
-  // Tile reads: requests queue up, beats follow in order after the latency
+  // Tile requests must belong to the running frame
   always @(posedge clk) begin
-    bit read_wants;
-    bit deliver;
-    if (!rst_n) begin
-      tile_queue.delete();
-      grant_read <= 1'b0;
-      tile_beat <= 0;
-      tile_rd.req_ready <= 1'b0;
-      tile_rd.data_valid <= 1'b0;
-      tile_rd.data_last <= 1'b0;
-      tile_rd.data_error <= 1'b0;
-    end else begin
-      if (tile_rd.req_valid && tile_rd.req_ready) begin
-        tile_req_t request;
-        if (!frame_active || frame_aborted) fail("tile request outside a running frame");
-        if (tile_rd.req.slot !== frame_slot) fail("tile request for the wrong slot");
-        if (int'(tile_rd.req.block) >= frame_n_range / 2) fail("tile request beyond N_r");
-        if (int'(tile_rd.req.tx) >= frame_n_tx) fail("tile request beyond N_tx");
-        request.block = int'(tile_rd.req.block);
-        request.tx = int'(tile_rd.req.tx);
-        request.tag = tile_rd.req.tag;
-        request.ready_at = cycle + longint'(rand_range(lat_min, lat_max));
-        tile_queue.push_back(request);
-        tiles_requested++;
-      end
-      tile_rd.req_ready <= chance(tile_ready_pct);
-
-      // Decide who gets the next beat slot when reads and writes share one beat per cycle
-      read_wants = (tile_queue.size() != 0) && (tile_queue[0].ready_at <= cycle);
-      if (shared_bw) begin
-        if (read_wants && dc_wr.data_valid) begin
-          deliver = !grant_read;
-        end else begin
-          deliver = read_wants;
-        end
-        grant_read <= deliver;
-        dc_wr.data_ready <= !deliver;
-      end else begin
-        deliver = read_wants && chance(100 - tile_gap_pct);
-      end
-
-      if (deliver) begin
-        int key;
-        key = tile_key(tile_queue[0].block, tile_queue[0].tx, tile_beat);
-        tile_rd.data_valid <= 1'b1;
-        tile_rd.data <= rc_mem[key];
-        tile_rd.data_error <= tile_error.exists(key);
-        tile_rd.data_last <= (tile_beat == TILE_BEATS - 1);
-        tile_rd.data_tag <= tile_queue[0].tag;
-        if (tile_beat == TILE_BEATS - 1) begin
-          tile_beat <= 0;
-          void'(tile_queue.pop_front());
-        end else begin
-          tile_beat <= tile_beat + 1;
-        end
-      end else begin
-        tile_rd.data_valid <= 1'b0;
-        tile_rd.data_last <= 1'b0;
-        tile_rd.data_error <= 1'b0;
-        tile_rd.data <= 'x;
-      end
+    if (rst_n && tile_rd.req_valid && tile_rd.req_ready) begin
+      if (!frame_active || frame_aborted) fail("tile request outside a running frame");
+      if (tile_rd.req.slot !== frame_slot) fail("tile request for the wrong slot");
+      if (int'(tile_rd.req.block) >= frame_n_range / 2) fail("tile request beyond N_r");
+      if (int'(tile_rd.req.tx) >= frame_n_tx) fail("tile request beyond N_tx");
+      tiles_requested++;
     end
   end
 
-  // Cube writes: pair requests with their four beats, answer in order
+  // Cube write requests must belong to the running frame
   always @(posedge clk) begin
-    if (!rst_n) begin
-      unit_queue.delete();
-      beat_queue.delete();
-      rsp_queue.delete();
-      beats_in_unit <= 0;
-      dc_wr.req_ready <= 1'b0;
-      dc_wr.data_ready <= 1'b0;
-      dc_wr.rsp_valid <= 1'b0;
-      dc_wr.rsp_error <= 1'b0;
-      dc_wr.rsp_tag <= '0;
-    end else begin
-      if (dc_wr.req_valid && dc_wr.req_ready) begin
-        unit_req_t request;
-        if (!frame_active || frame_aborted) fail("cube write outside a running frame");
-        request.range = int'(dc_wr.req.range);
-        request.doppler = int'(dc_wr.req.doppler);
-        request.group = int'(dc_wr.req.group);
-        request.slot = dc_wr.req.slot;
-        if (request.slot !== frame_slot) fail("cube write for the wrong slot");
-        if (request.range >= frame_n_range) fail("cube write beyond N_r");
-        if (request.group >= (frame_n_tx + 1) / 2) fail("cube write beyond the last group");
-        unit_queue.push_back(request);
+    if (rst_n && dc_wr.req_valid && dc_wr.req_ready) begin
+      if (!frame_active || frame_aborted) fail("cube write outside a running frame");
+      if (dc_wr.req.slot !== frame_slot) fail("cube write for the wrong slot");
+      if (int'(dc_wr.req.range) >= frame_n_range) fail("cube write beyond N_r");
+      if (int'(dc_wr.req.group) >= (frame_n_tx + 1) / 2) fail("cube write beyond the last group");
+    end
+  end
+
+  // Log every cube unit that the memory received
+  always @(negedge clk) begin
+    while (u_mem.dc_units.size() != 0) begin
+      dc_unit_t unit;
+      string    line;
+      unit = u_mem.dc_units.pop_front();
+      line = $sformatf("DC %0d %0d %0d %0d", frame_index, unit.req.range, unit.req.doppler,
+                       unit.req.group);
+      for (int beat = 0; beat < DC_UNIT_BEATS; beat++) begin
+        line = {line, $sformatf(" %064h", unit.data[beat*AXI_DATA_W+:AXI_DATA_W])};
       end
-      if (dc_wr.data_valid && dc_wr.data_ready) begin
-        if (dc_wr.data_last !== (beats_in_unit == DC_UNIT_BEATS - 1))
-          fail("cube write beat with a wrong last flag");
-        beats_in_unit <= (beats_in_unit + 1) % DC_UNIT_BEATS;
-        beat_queue.push_back(dc_wr.data);
-      end
-      if (unit_queue.size() != 0 && beat_queue.size() >= DC_UNIT_BEATS) begin
-        unit_req_t request;
-        rsp_t response;
-        string line;
-        request = unit_queue.pop_front();
-        line = $sformatf("DC %0d %0d %0d %0d", frame_index, request.range, request.doppler,
-                         request.group);
-        for (int beat = 0; beat < DC_UNIT_BEATS; beat++) begin
-          line = {line, $sformatf(" %064h", beat_queue.pop_front())};
-        end
-        $fdisplay(out_fd, "%s", line);
-        units_written++;
-        response.ready_at = cycle + longint'(rand_range(rsp_lat_min, rsp_lat_max));
-        response.error =
-            write_error.exists(cell_key(request.range, request.doppler, request.group));
-        rsp_queue.push_back(response);
-      end
-      if (rsp_queue.size() != 0 && rsp_queue[0].ready_at <= cycle) begin
-        rsp_t response;
-        response = rsp_queue.pop_front();
-        dc_wr.rsp_valid <= 1'b1;
-        dc_wr.rsp_error <= response.error;
-      end else begin
-        dc_wr.rsp_valid <= 1'b0;
-        dc_wr.rsp_error <= 1'b0;
-      end
-      dc_wr.req_ready <= chance(dc_req_ready_pct);
-      if (!shared_bw) begin
-        dc_wr.data_ready <= chance(dc_data_ready_pct);
-      end
+      $fdisplay(out_fd, "%s", line);
+      units_written++;
     end
   end
 
@@ -278,7 +145,7 @@ module tb_doppler;
         $fdisplay(out_fd, "EV %0d DWE", frame_index);
       end
       if (stage.done && !frame_active) fail("done without a frame");
-      if (stage.done && (unit_queue.size() != 0 || beat_queue.size() != 0 || rsp_queue.size() != 0)) begin
+      if (stage.done && (u_mem.writes_pending() != 0)) begin
         fail("done before every cube write was answered");
       end
     end
@@ -333,6 +200,12 @@ module tb_doppler;
     cfg.ctx[slot] = settings;
   endtask
 
+  function automatic int knob(string name, int default_value);
+    int value;
+    if (!$value$plusargs({name, "=%d"}, value)) value = default_value;
+    return value;
+  endfunction
+
   task automatic apply_reset(int cycles);
     @(negedge clk);
     rst_n = 1'b0;
@@ -369,10 +242,10 @@ module tb_doppler;
     ) == 1) begin
       if (kind == "TE") begin
         void'($fscanf(fd, "%d %d %d", block, tx, beat));
-        tile_error[tile_key(block, tx, beat)] = 1'b1;
+        u_mem.fail_tile_beat(block, tx, beat);
       end else if (kind == "WE") begin
         void'($fscanf(fd, "%d %d %d", range, doppler, group));
-        write_error[cell_key(range, doppler, group)] = 1'b1;
+        u_mem.fail_unit(range, doppler, group);
       end else if (kind == "F") begin
         void'($fscanf(
             fd,
@@ -387,7 +260,7 @@ module tb_doppler;
             reset_at,
             rc_file
         ));
-        if (rc_file != "-") $readmemh({dir, "/", rc_file}, rc_mem);
+        if (rc_file != "-") u_mem.load({dir, "/", rc_file});
         set_context(1'(slot), n_tx, n_loop, n_range, shift, set);
         set_context(1'(!slot), rand_range(1, 12), rand_range(1, 128), 2 * rand_range(1, 128),
                     rand_range(0, 127), rand_range(0, 1));
@@ -438,8 +311,7 @@ module tb_doppler;
           @(negedge clk);
         end
         frame_active = 1'b0;
-        tile_error.delete();
-        write_error.delete();
+        u_mem.clear_errors();
         frame_index++;
       end
     end
@@ -448,15 +320,15 @@ module tb_doppler;
 
   initial begin
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
-    if (!$value$plusargs("lat_min=%d", lat_min)) lat_min = 4;
-    if (!$value$plusargs("lat_max=%d", lat_max)) lat_max = 40;
-    if (!$value$plusargs("tile_ready=%d", tile_ready_pct)) tile_ready_pct = 50;
-    if (!$value$plusargs("tile_gap=%d", tile_gap_pct)) tile_gap_pct = 20;
-    if (!$value$plusargs("dc_req_ready=%d", dc_req_ready_pct)) dc_req_ready_pct = 60;
-    if (!$value$plusargs("dc_data_ready=%d", dc_data_ready_pct)) dc_data_ready_pct = 60;
-    if (!$value$plusargs("rsp_lat_min=%d", rsp_lat_min)) rsp_lat_min = 2;
-    if (!$value$plusargs("rsp_lat_max=%d", rsp_lat_max)) rsp_lat_max = 60;
-    shared_bw = $test$plusargs("shared_bw");
+    u_mem.lat_min = knob("lat_min", 4);
+    u_mem.lat_max = knob("lat_max", 40);
+    u_mem.tile_ready_pct = knob("tile_ready", 50);
+    u_mem.tile_gap_pct = knob("tile_gap", 20);
+    u_mem.dc_req_ready_pct = knob("dc_req_ready", 60);
+    u_mem.dc_data_ready_pct = knob("dc_data_ready", 60);
+    u_mem.rsp_lat_min = knob("rsp_lat_min", 2);
+    u_mem.rsp_lat_max = knob("rsp_lat_max", 60);
+    u_mem.shared_bw = $test$plusargs("shared_bw");
     failures = 0;
     cycle = 0;
     frame_active = 1'b0;
@@ -482,6 +354,7 @@ module tb_doppler;
     write_tables({dir, "/tables.txt"});
     run_frames();
     repeat (20) @(negedge clk);
+    if (u_mem.errors != 0) fail($sformatf("%0d memory protocol errors", u_mem.errors));
     $fdisplay(out_fd, "END %0d", failures);
     $fclose(out_fd);
     if (failures != 0) begin

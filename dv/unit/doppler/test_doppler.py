@@ -22,11 +22,21 @@ def hann(points):
     return np.minimum(65535, np.floor(65536 * 0.5 * (1 - np.cos(2 * np.pi * n / points)) + 0.5)).astype(np.int64)
 
 
-def tables(rng):
+# Phase steps at the quadrant edges and at the rounding edges of the quarter-wave table
+EDGE_STEPS = [0, 1, 0x002000, 0x3FE000, 0x3FFFFF, 0x400000, 0x7FFFFF, 0x800000, 0xBFFFFF,
+              0xC00000, 0xFFE000, 0xFFFFFF]
+
+
+def usual_steps(n_tx):
+    return [model.half_up(2 ** 24 * t / (n_tx * 128)) for t in range(n_tx)] + [0] * (12 - n_tx)
+
+
+def tables(rng, scenario):
     """Window and phase-step words of both sets."""
     windows = [hann(128), rng.integers(0, 65536, 128)]
-    steps = [np.array([model.half_up(2 ** 24 * t / (12 * 128)) for t in range(12)]),
-             rng.integers(0, 1 << 24, 12)]
+    steps = [np.array(usual_steps(scenario.get("usual_n_tx", 12))), rng.integers(0, 1 << 24, 12)]
+    if scenario.get("steps1") == "edges":
+        steps[1] = np.array(EDGE_STEPS)
     return windows, steps
 
 
@@ -243,9 +253,25 @@ def check_frame(index, spec, got, rc, windows, steps):
     return problems, stats
 
 
+def sweep_frames(sweep):
+    """Frame k has N_l = k + 1 and N_tx = 1 + k mod slots, so 128 frames take every chirp
+    count; the table sets and slots alternate."""
+    slots = sweep.get("slots", 12)
+    frames = []
+    for k in range(sweep.get("count", 128)):
+        frames.append({"slot": k % 2, "n_tx": 1 + k % slots, "n_loop": 1 + k % 128,
+                       "n_range": sweep.get("n_range", 2), "shift": sweep.get("shift", 0x7F),
+                       "set": (k // 2) % 2, "kind": ("noise", "tone")[k % 2],
+                       "amplitude": sweep.get("amplitude", 8000)})
+    return frames
+
+
 def build_frames(rng, scenario):
     specs = []
-    for entry in scenario["frames"]:
+    entries = list(scenario.get("frames", []))
+    if "sweep" in scenario:
+        entries += sweep_frames(scenario["sweep"])
+    for entry in entries:
         spec = {"aborted": False, "reset_at": 0, "shift": 0x7F, "set": 0, "kind": "noise",
                 "amplitude": 8000, "tile_errors": 0, "write_errors": 0}
         spec.update(entry)
@@ -272,7 +298,7 @@ def run_scenario(args, scenario, seed):
     work = os.path.join(args.work, name)
     os.makedirs(work, exist_ok=True)
     rng = np.random.default_rng(seed)
-    windows, steps = tables(rng)
+    windows, steps = tables(rng, scenario)
     write_tables(os.path.join(work, "tables.txt"), windows, steps)
     specs = build_frames(rng, scenario)
     cubes = []
@@ -316,6 +342,8 @@ def run_scenario(args, scenario, seed):
             print(f"test_doppler: {label}: reset mid-frame, not checked")
             continue
         problems, stats = check_frame(index, spec, got, cubes[index], windows, steps)
+        if not spec["aborted"]:
+            args.checked.add((spec["n_tx"], spec["n_loop"]))
         if problems:
             failed = True
             for problem in problems:
@@ -371,6 +399,7 @@ def main():
             scenarios = json.load(handle)["scenarios"]
     failed = False
     passed = 0
+    args.checked = set()
     for number, scenario in enumerate(scenarios):
         if args.only and scenario["name"] != args.only:
             continue
@@ -386,6 +415,8 @@ def main():
                 added = (rates[0][0] - rates[1][0]) / (rates[0][1] - rates[1][1])
                 print(f"test_doppler: {args.bus} bus: {added:.1f} cycles per tile without the "
                       f"first load and the last drain")
+    print(f"test_doppler: frames checked over {len({n_loop for _, n_loop in args.checked})} values of N_l"
+          f" and {len({n_tx for n_tx, _ in args.checked})} of N_tx")
     print(f"{passed} passed, {len(scenarios) - passed if not args.only else int(failed)} failed")
     return 1 if failed else 0
 

@@ -6,7 +6,7 @@ DOPPLER_SRC   := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/commo
                  $(shell cat rtl/doppler/doppler.f) \
                  rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
                  $(shell cat rtl/doppler/assert.f) \
-                 dv/unit/doppler/tb_doppler.sv
+                 dv/unit/common/mrs_tb_pkg.sv dv/unit/common/mrs_tb_mem.sv dv/unit/doppler/tb_doppler.sv
 
 UNIT_TESTS += test-doppler
 
