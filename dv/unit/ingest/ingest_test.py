@@ -20,7 +20,7 @@ def make_config(rng, spec):
                 threshold=spec.get("threshold", 0xFFFFFFFF), taper=spec.get("taper", 0))
 
 
-def line_data(rng, spec, n_samp):
+def line_data(rng, spec, n_samp, line=0):
     """One line of raw samples: offset, noise, a tone, bursts and clipping."""
     n = np.arange(n_samp)
     level = spec.get("level", 2000)
@@ -35,6 +35,14 @@ def line_data(rng, spec, n_samp):
         amplitude = spec.get("burst_level", 20000)
         re[start : start + length] = rng.choice([-1, 1], len(re[start : start + length])) * amplitude
         im[start : start + length] = rng.choice([-1, 1], len(im[start : start + length])) * amplitude
+    # Fixed bursts: line k takes pattern k of the list, a negative start counts from the end
+    patterns = spec.get("bursts_at", [])
+    if patterns:
+        for start, length in patterns[line % len(patterns)]:
+            first = start if start >= 0 else n_samp + start
+            amplitude = spec.get("burst_level", 20000)
+            re[first : first + length] = amplitude
+            im[first : first + length] = -amplitude
     if rng.uniform() < spec.get("clip_rate", 0.0):
         where = int(rng.integers(0, n_samp))
         re[where] = rng.choice([-32768, 32767])
@@ -59,7 +67,7 @@ def frame_beats(rng, spec, cfg):
     for loop in range(cfg["n_loop"]):
         for tx in range(cfg["n_tx"]):
             for rx in range(N_RX):
-                samples = line_data(rng, spec, cfg["n_samp"])
+                samples = line_data(rng, spec, cfg["n_samp"], line)
                 count = n_beats
                 if violation == "long" and line == at_line:
                     count = n_beats + 2
@@ -89,11 +97,25 @@ def frame_beats(rng, spec, cfg):
     return beats
 
 
+def taper_frames(sweep):
+    """One frame per taper length T = 0 to 15 with interference enabled, then the
+    listed lengths with it disabled."""
+    frames = []
+    for taper in range(16):
+        frames.append(dict(sweep["frame"], intf_enable=1, taper=taper))
+    for taper in sweep.get("disabled", []):
+        frames.append(dict(sweep["frame"], intf_enable=0, taper=taper))
+    return frames
+
+
 def generate(cases, stim_path, cfg_path):
     records = []
     configs = []
     for scenario in cases["scenarios"]:
         rng = np.random.default_rng(scenario["seed"])
+        if "taper_sweep" in scenario:
+            scenario = dict(scenario, frames=scenario.get("frames", [])
+                            + taper_frames(scenario["taper_sweep"]))
         records.append("P " + " ".join(str(k) for k in scenario.get("knobs", [0, 100, 0])))
         configured = scenario.get("configured", 1)
         records.append(f"G {configured}")
@@ -122,8 +144,21 @@ def generate(cases, stim_path, cfg_path):
                          f"{cfg['intf_enable']} {cfg['threshold']} {cfg['taper']}\n")
 
 
-def run_model(stim_path, cfg_path):
-    """Expected output per reset segment."""
+def taper_uses(samples, enable, threshold, taper, applied):
+    """Note every taper weight C[T][d] that the line applies to an output sample."""
+    if not enable:
+        return
+    marks = [n for n, (i, q) in enumerate(samples) if i * i + q * q > threshold]
+    if not marks:
+        return
+    for n in range(len(samples)):
+        distance = min(abs(n - z) for z in marks)
+        if 1 <= distance <= taper:
+            applied.add((taper, distance))
+
+
+def run_model(stim_path, cfg_path, applied):
+    """Expected output per reset segment; applied collects the taper weights used."""
     configs = []
     with open(cfg_path) as handle:
         for row in handle:
@@ -132,6 +167,13 @@ def run_model(stim_path, cfg_path):
                                 intf_enable=enable, threshold=threshold, taper=taper))
     m = model.IngestModel(configs)
     segments = []
+    condition = model.condition_line
+
+    def noting(samples, recip, enable, threshold, taper):
+        taper_uses(samples, enable, threshold, taper, applied)
+        return condition(samples, recip, enable, threshold, taper)
+
+    model.condition_line = noting
 
     def close():
         segments.append(dict(output=m.output, discards=m.discards, aborts=m.aborts,
@@ -184,8 +226,9 @@ def parse_dump(path):
     return segments, finished
 
 
-def check(stim_path, cfg_path, dump_path):
-    expected = run_model(stim_path, cfg_path)
+def check(stim_path, cfg_path, dump_path, cases_path):
+    applied = set()
+    expected = run_model(stim_path, cfg_path, applied)
     got, finished = parse_dump(dump_path)
     failures = 0
 
@@ -221,6 +264,13 @@ def check(stim_path, cfg_path, dump_path):
               f" ({sum(m[2] for m in markers)} aborted), {counts.get('discards')} discards,"
               f" {counts.get('lines')} lines, {counts.get('zeroed')} zeroed,"
               f" {len(counts.get('clips', []))} clip events")
+    entries = 15 * 16 // 2
+    print(f"taper weights applied to output samples: {len(applied)} of the {entries} table entries")
+    with open(cases_path) as handle:
+        sweeps = any("taper_sweep" in scenario for scenario in json.load(handle)["scenarios"])
+    if sweeps and len(applied) != entries:
+        missing = sorted({(t, d) for t in range(1, 16) for d in range(1, t + 1)} - applied)
+        fail(f"taper sweep leaves entries unused: {missing[:10]}")
     if failures:
         print(f"ingest check: {failures} failures")
         return 1
@@ -239,13 +289,14 @@ def main():
     chk.add_argument("stim")
     chk.add_argument("configs")
     chk.add_argument("dump")
+    chk.add_argument("cases")
     args = parser.parse_args()
     if args.command == "gen":
         with open(args.cases) as handle:
             generate(json.load(handle), args.stim, args.configs)
         print(f"stimulus written to {args.stim}")
         return 0
-    return check(args.stim, args.configs, args.dump)
+    return check(args.stim, args.configs, args.dump, args.cases)
 
 
 if __name__ == "__main__":

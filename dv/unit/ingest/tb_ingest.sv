@@ -64,6 +64,16 @@ module tb_ingest;
     .evt          (evt)
   );
 
+  // Stream driver: inputs change on the falling edge
+  mrs_tb_stream_src #(
+    .W(AXIS_USER_W + 1 + AXIS_DATA_W)
+  ) u_src (
+    .clk  (clk),
+    .valid(s_axis_tvalid),
+    .data ({s_axis_tuser, s_axis_tlast, s_axis_tdata}),
+    .ready(s_axis_tready)
+  );
+
   // Knobs, changed by the stimulus
   int unsigned     gap_pct = 0;
   int unsigned     ready_pct = 100;
@@ -72,7 +82,6 @@ module tb_ingest;
   int              out_fd;
   int unsigned     errors = 0;
   longint unsigned cycle = 0;
-  longint unsigned accepted = 0;
   longint unsigned last_output = 0;
   frame_cfg_t      configs           [$];
   int unsigned     frame_count = 0;
@@ -96,26 +105,10 @@ module tb_ingest;
     errors++;
   endtask
 
-  // Count stream handshakes; stream inputs change on the falling edge
-  always @(posedge clk) begin
-    if (s_axis_tvalid && s_axis_tready) accepted <= accepted + 1;
-  end
-
   task automatic send_beat(input logic [15:0] user, input logic last, input logic [31:0] w0,
                            input logic [31:0] w1);
-    longint unsigned taken;
-    while ((gap_pct != 0) && (($urandom % 100) < gap_pct)) begin
-      s_axis_tvalid = 1'b0;
-      @(negedge clk);
-    end
-    taken = accepted;
-    s_axis_tvalid = 1'b1;
-    s_axis_tuser = user;
-    s_axis_tlast = last;
-    s_axis_tdata = {w1, w0};
-    do begin
-      @(negedge clk);
-    end while (accepted == taken);
+    u_src.gap_pct = gap_pct;
+    u_src.send({user, last, w1, w0});
   endtask
 
   // Write the counts of a segment
@@ -280,10 +273,6 @@ module tb_ingest;
 
     clk = 1'b0;
     rst_n = 1'b0;
-    s_axis_tvalid = 1'b0;
-    s_axis_tdata = '0;
-    s_axis_tuser = '0;
-    s_axis_tlast = 1'b0;
     cfg.ctx[0] = '0;
     cfg.ctx[1] = '0;
     cfg.configured = 1'b0;
@@ -327,7 +316,7 @@ module tb_ingest;
     )) begin
       code = $fscanf(fd, "%s", kind);
       if (code != 1) break;
-      if (kind != "B") s_axis_tvalid = 1'b0;
+      if (kind != "B") u_src.idle();
       if (kind == "P") begin
         code = $fscanf(fd, "%d %d %d", a, b, c);
         gap_pct = a;
@@ -344,10 +333,7 @@ module tb_ingest;
         // Reset in mid traffic with a beat offered from the cycle in which
         // rst_n falls to the one in which it rises. The reset clears the beat
         // wherever the block has taken it, so that it is never judged.
-        s_axis_tvalid = 1'b1;
-        s_axis_tuser = 16'h0005;
-        s_axis_tlast = 1'b0;
-        s_axis_tdata = '1;
+        u_src.offer({16'h0005, 1'b0, {AXIS_DATA_W{1'b1}}});
         rst_n = 1'b0;
         cfg.configured = 1'b0;
         repeat (a) @(negedge clk);
@@ -355,7 +341,7 @@ module tb_ingest;
         $fdisplay(out_fd, "X");
         frame_count = 0;
         rst_n = 1'b1;
-        s_axis_tvalid = 1'b0;
+        u_src.idle();
 
         // The next beat is offered in the first cycle after reset
         @(negedge clk);
@@ -363,13 +349,13 @@ module tb_ingest;
         $fatal(1, "bad stimulus record %s", kind);
       end
     end
-    s_axis_tvalid = 1'b0;
+    u_src.idle();
     drain();
     dump_counts();
     if (configs.size() != 0) fail($sformatf("%0d configurations never admitted", configs.size()));
     $fdisplay(out_fd, "Q");
     $fclose(out_fd);
-    $display("tb_ingest: %0d cycles, %0d beats, %0d errors", cycle, accepted, errors);
+    $display("tb_ingest: %0d cycles, %0d beats, %0d errors", cycle, u_src.accepted, errors);
     if (errors != 0) $fatal(1, "tb_ingest failed");
     $finish;
   end

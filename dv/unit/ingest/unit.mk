@@ -8,7 +8,7 @@ INGEST_FILES := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common
                 $(shell cat rtl/ingest/ingest.f) \
                 rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
                 $(shell cat rtl/ingest/assert.f) \
-                $(INGEST_DIR)/tb_ingest.sv
+                dv/unit/common/mrs_tb_stream_src.sv $(INGEST_DIR)/tb_ingest.sv
 
 .PHONY: test-ingest
 
@@ -25,4 +25,4 @@ test-ingest:
 	  +out=$(INGEST_BUILD)/dump.txt +seed=$(SEED)
 	@echo "== test-ingest: check"
 	$(PYTHON) $(INGEST_DIR)/ingest_test.py check $(INGEST_BUILD)/stim.txt $(INGEST_BUILD)/configs.txt \
-	  $(INGEST_BUILD)/dump.txt
+	  $(INGEST_BUILD)/dump.txt dv/tests/cases/ingest.json
