@@ -65,7 +65,7 @@ def main():
 
     print("sqnr: writing the tone and the tables", flush=True)
     re, im = tone_lines()
-    with open(os.path.join(work, "tone.hex"), "w", encoding="ascii") as handle:
+    with open(os.path.join(work, "samples.hex"), "w", encoding="ascii") as handle:
         for value_re, value_im in zip(re.ravel(), im.ravel()):
             handle.write(f"{(int(value_im) & 0xFFFF) << 16 | (int(value_re) & 0xFFFF):08x}\n")
     with open(os.path.join(work, "tables.txt"), "w", encoding="ascii") as handle:
@@ -90,6 +90,8 @@ def main():
     seen = np.zeros((N_TX, N_RANGE, 128), dtype=bool)
     with open(os.path.join(work, "cube.txt"), encoding="ascii") as handle:
         for line in handle:
+            if line.startswith("SAT"):
+                continue
             r, d, t, word = line.split()
             value = int(word, 16)
             sample_re = value & 0xFFFF

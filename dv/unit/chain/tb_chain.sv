@@ -2,12 +2,10 @@
 
 module tb_chain;
   import mrs_pkg::*;
+  import mrs_tb_pkg::*;
 
-  localparam int unsigned RC_BEATS = N_BLOCK_MAX * N_TX_MAX * N_LOOP_MAX * RC_UNIT_BEATS;
-  localparam int unsigned LINE_SAMPLES = N_SAMP_MAX;
-  localparam int unsigned TONE_SAMPLES = N_TX_MAX * N_LOOP_MAX * LINE_SAMPLES;
+  localparam int unsigned MAX_SAMPLES = N_TX_MAX * N_LOOP_MAX * N_RX * N_SAMP_MAX;
   localparam longint TIMEOUT = 20_000_000;
-  localparam int unsigned LATENCY = 40;
 
   logic   clk;
   logic   rst_n;
@@ -52,15 +50,39 @@ module tb_chain;
     .evt    (evt)
   );
 
-  string                  dir;
-  int                     out_fd;
-  int                     failures;
-  int                     range_sat;
-  int                     doppler_sat;
+  mrs_tb_stream_src #(
+    .W($bits(mrs_smp_t))
+  ) u_src (
+    .clk  (clk),
+    .valid(smp.valid),
+    .data (smp.data),
+    .ready(smp.ready)
+  );
 
-  // Range cube of slot 0 and the tone lines of receiver 0
-  logic  [AXI_DATA_W-1:0] rc_mem      [    RC_BEATS];
-  logic  [          31:0] tone        [TONE_SAMPLES];
+  mrs_tb_mem u_mem (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rc_wr  (rc_wr),
+    .tile_rd(tile_rd),
+    .dc_wr  (dc_wr)
+  );
+
+  string         dir;
+  int            out_fd;
+  int            failures;
+  int            range_sat;
+  int            doppler_sat;
+  bit            full_units;
+
+  // Frame geometry
+  int            n_tx;
+  int            n_loop;
+  int            n_samp;
+  int            n_range;
+  int            receivers;
+
+  // Input lines of the first receivers, in (slot, loop, receiver, sample) order
+  logic   [31:0] samples     [MAX_SAMPLES];
 
   initial begin
     clk = 1'b0;
@@ -71,126 +93,38 @@ module tb_chain;
     cycle <= cycle + 1;
   end
 
-  // Range-cube writes: four beats per unit, answered in order
-  mrs_mreq_t                  rc_req_queue [$];
-  logic      [AXI_DATA_W-1:0] rc_beat_queue[$];
-  longint                     rc_rsp_queue [$];
+  function automatic int knob(string name, int default_value);
+    int value;
+    if (!$value$plusargs({name, "=%d"}, value)) value = default_value;
+    return value;
+  endfunction
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rc_wr.req_ready  <= 1'b0;
-      rc_wr.data_ready <= 1'b0;
-      rc_wr.rsp_valid  <= 1'b0;
-      rc_wr.rsp_error  <= 1'b0;
-      rc_wr.rsp_tag    <= '0;
-    end else begin
-      if (rc_wr.req_valid && rc_wr.req_ready) rc_req_queue.push_back(rc_wr.req);
-      if (rc_wr.data_valid && rc_wr.data_ready) rc_beat_queue.push_back(rc_wr.data);
-      if (rc_req_queue.size() != 0 && rc_beat_queue.size() >= RC_UNIT_BEATS) begin
-        mrs_mreq_t request;
-        int base;
-        request = rc_req_queue.pop_front();
-        base = ((int'(request.block) * N_TX_MAX + int'(request.tx)) * N_LOOP_MAX
-                + int'(request.loop)) * RC_UNIT_BEATS;
-        for (int beat = 0; beat < RC_UNIT_BEATS; beat++) begin
-          rc_mem[base+beat] = rc_beat_queue.pop_front();
-        end
-        rc_rsp_queue.push_back(cycle + LATENCY);
-      end
-      if (rc_rsp_queue.size() != 0 && rc_rsp_queue[0] <= cycle) begin
-        void'(rc_rsp_queue.pop_front());
-        rc_wr.rsp_valid <= 1'b1;
-      end else begin
-        rc_wr.rsp_valid <= 1'b0;
-      end
-      rc_wr.req_ready  <= 1'b1;
-      rc_wr.data_ready <= 1'b1;
-    end
-  end
-
-  // Tile reads after a fixed latency, one beat per cycle
-  mrs_mreq_t tile_queue[$];
-  longint    tile_due  [$];
-  int        tile_beat;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      tile_rd.req_ready  <= 1'b0;
-      tile_rd.data_valid <= 1'b0;
-      tile_rd.data_last  <= 1'b0;
-      tile_rd.data_error <= 1'b0;
-      tile_rd.data_tag   <= '0;
-      tile_beat          <= 0;
-    end else begin
-      if (tile_rd.req_valid && tile_rd.req_ready) begin
-        tile_queue.push_back(tile_rd.req);
-        tile_due.push_back(cycle + LATENCY);
-      end
-      if (tile_queue.size() != 0 && tile_due[0] <= cycle) begin
-        int base;
-        base = (int'(tile_queue[0].block) * N_TX_MAX + int'(tile_queue[0].tx)) * TILE_BEATS;
-        tile_rd.data_valid <= 1'b1;
-        tile_rd.data       <= rc_mem[base+tile_beat];
-        tile_rd.data_last  <= (tile_beat == TILE_BEATS - 1);
-        tile_rd.data_tag   <= tile_queue[0].tag;
-        if (tile_beat == TILE_BEATS - 1) begin
-          tile_beat <= 0;
-          void'(tile_queue.pop_front());
-          void'(tile_due.pop_front());
-        end else begin
-          tile_beat <= tile_beat + 1;
-        end
-      end else begin
-        tile_rd.data_valid <= 1'b0;
-        tile_rd.data_last  <= 1'b0;
-      end
-      tile_rd.req_ready <= 1'b1;
-    end
-  end
-
-  // Doppler-cube writes: keep the receiver-0 channel of each slot
-  mrs_mreq_t                  dc_req_queue [$];
-  logic      [AXI_DATA_W-1:0] dc_beat_queue[$];
-  longint                     dc_rsp_queue [$];
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      dc_wr.req_ready  <= 1'b0;
-      dc_wr.data_ready <= 1'b0;
-      dc_wr.rsp_valid  <= 1'b0;
-      dc_wr.rsp_error  <= 1'b0;
-      dc_wr.rsp_tag    <= '0;
-    end else begin
-      if (dc_wr.req_valid && dc_wr.req_ready) dc_req_queue.push_back(dc_wr.req);
-      if (dc_wr.data_valid && dc_wr.data_ready) dc_beat_queue.push_back(dc_wr.data);
-      if (dc_req_queue.size() != 0 && dc_beat_queue.size() >= DC_UNIT_BEATS) begin
-        mrs_mreq_t request;
-        logic [AXI_DATA_W-1:0] beats[DC_UNIT_BEATS];
-        request = dc_req_queue.pop_front();
+  // Doppler-cube units: whole units, or receiver 0 of each slot
+  always @(negedge clk) begin
+    while (u_mem.dc_units.size() != 0) begin
+      dc_unit_t unit;
+      string    line;
+      unit = u_mem.dc_units.pop_front();
+      if (full_units) begin
+        line = $sformatf("U %0d %0d %0d", unit.req.range, unit.req.doppler, unit.req.group);
         for (int beat = 0; beat < DC_UNIT_BEATS; beat++) begin
-          beats[beat] = dc_beat_queue.pop_front();
+          line = {line, $sformatf(" %064h", unit.data[beat*AXI_DATA_W+:AXI_DATA_W])};
         end
-        // Receiver 0 of slot 2g is channel 0 of the unit, of slot 2g + 1 channel 16
-        $fdisplay(out_fd, "%0d %0d %0d %08h", request.range, request.doppler, 2 * request.group,
-                  beats[0][31:0]);
-        $fdisplay(out_fd, "%0d %0d %0d %08h", request.range, request.doppler,
-                  2 * request.group + 1, beats[2][31:0]);
-        dc_rsp_queue.push_back(cycle + LATENCY);
-      end
-      if (dc_rsp_queue.size() != 0 && dc_rsp_queue[0] <= cycle) begin
-        void'(dc_rsp_queue.pop_front());
-        dc_wr.rsp_valid <= 1'b1;
+        $fdisplay(out_fd, "%s", line);
       end else begin
-        dc_wr.rsp_valid <= 1'b0;
+        // Receiver 0 of slot 2g is channel 0 of the unit, of slot 2g + 1 channel 16
+        $fdisplay(out_fd, "%0d %0d %0d %08h", unit.req.range, unit.req.doppler, 2 * unit.req.group,
+                  unit.data[31:0]);
+        $fdisplay(out_fd, "%0d %0d %0d %08h", unit.req.range, unit.req.doppler,
+                  2 * unit.req.group + 1, unit.data[2*AXI_DATA_W+:32]);
       end
-      dc_wr.req_ready  <= 1'b1;
-      dc_wr.data_ready <= 1'b1;
     end
   end
 
-  // Saturation events
+  // Map writes and events
   always @(posedge clk) begin
     if (rst_n) begin
+      if (nci.wr && full_units) $fdisplay(out_fd, "NCI %0d %0d", nci.addr, nci.data);
       if (evt.range_overflow) range_sat++;
       if (evt.doppler_overflow) doppler_sat++;
       if (evt.rc_write_error || evt.tile_read_error || evt.dc_write_error) begin
@@ -223,32 +157,23 @@ module tb_chain;
     $fclose(fd);
   endtask
 
-  task automatic send(mrs_smp_t item);
-    @(negedge clk);
-    smp.valid = 1'b1;
-    smp.data  = item;
-    do begin
-      @(posedge clk);
-    end while (!smp.ready);
-  endtask
-
   // Lines in stream order: loop, then slot, then receiver
   task automatic stream_frame();
     mrs_smp_t item;
-    for (int loop = 0; loop < N_LOOP_MAX; loop++) begin
-      for (int slot = 0; slot < N_TX_MAX; slot++) begin
+    for (int loop = 0; loop < n_loop; loop++) begin
+      for (int slot = 0; slot < n_tx; slot++) begin
         for (int receiver = 0; receiver < N_RX; receiver++) begin
-          for (int n = 0; n < LINE_SAMPLES; n++) begin
+          for (int n = 0; n < n_samp; n++) begin
             item = '0;
-            if (receiver == 0) begin
-              item.sample = mrs_cplx16_t'(tone[(slot*N_LOOP_MAX+loop)*LINE_SAMPLES+n]);
+            if (receiver < receivers) begin
+              item.sample = mrs_cplx16_t'(samples[((slot*n_loop+loop)*receivers+receiver)*n_samp+n]);
             end
             item.index     = SAMP_IDX_W'(n);
             item.rx        = RX_W'(receiver);
             item.tx        = TX_W'(slot);
             item.loop      = LOOP_W'(loop);
-            item.line_last = (n == LINE_SAMPLES - 1);
-            send(item);
+            item.line_last = (n == n_samp - 1);
+            u_src.send(item);
           end
         end
       end
@@ -256,27 +181,47 @@ module tb_chain;
     end
     item = '0;
     item.frame_end = 1'b1;
-    send(item);
-    @(negedge clk);
-    smp.valid = 1'b0;
+    u_src.send(item);
+    u_src.idle();
   endtask
 
   initial begin
     longint waited;
-    int range_shift;
-    int doppler_shift;
+    int     range_shift;
+    int     doppler_shift;
+    int     table_set;
     if (!$value$plusargs("dir=%s", dir)) dir = ".";
+    full_units = $test$plusargs("full");
+    n_tx = knob("n_tx", N_TX_MAX);
+    n_loop = knob("n_loop", N_LOOP_MAX);
+    n_samp = knob("n_samp", N_SAMP_MAX);
+    n_range = knob("n_range", N_RANGE_MAX);
+    receivers = knob("receivers", 1);
+    table_set = knob("table_set", 0);
+    if (!$value$plusargs("range_shift=%h", range_shift)) range_shift = 'hFE;
+    if (!$value$plusargs("doppler_shift=%h", doppler_shift)) doppler_shift = 'h3F;
+    u_src.gap_pct = knob("gap", 0);
+    u_mem.rc_req_ready_pct = knob("rc_ready", 100);
+    u_mem.rc_data_ready_pct = knob("rc_ready", 100);
+    u_mem.rc_rsp_lat_min = knob("lat_min", 40);
+    u_mem.rc_rsp_lat_max = knob("lat_max", 40);
+    u_mem.lat_min = knob("lat_min", 40);
+    u_mem.lat_max = knob("lat_max", 40);
+    u_mem.tile_ready_pct = knob("tile_ready", 100);
+    u_mem.tile_gap_pct = knob("tile_gap", 0);
+    u_mem.dc_req_ready_pct = knob("dc_ready", 100);
+    u_mem.dc_data_ready_pct = knob("dc_ready", 100);
+    u_mem.rsp_lat_min = knob("lat_min", 40);
+    u_mem.rsp_lat_max = knob("lat_max", 40);
     failures = 0;
     range_sat = 0;
     doppler_sat = 0;
     cycle = 0;
-    $readmemh({dir, "/tone.hex"}, tone);
+    $readmemh({dir, "/samples.hex"}, samples, 0, n_tx * n_loop * receivers * n_samp - 1);
     out_fd = $fopen({dir, "/cube.txt"}, "w");
     if (out_fd == 0) $fatal(1, "tb_chain: cannot write cube.txt");
 
     rst_n = 1'b0;
-    smp.valid = 1'b0;
-    smp.data = '0;
     tbl.wr = 1'b0;
     tbl.id = '0;
     tbl.set = 1'b0;
@@ -288,21 +233,20 @@ module tb_chain;
     stage.aborted = 1'b0;
     cfg.ctx[0] = '0;
     cfg.ctx[1] = '0;
-    cfg.ctx[0].n_tx = 4'(N_TX_MAX);
-    cfg.ctx[0].n_loop = 8'(N_LOOP_MAX);
-    cfg.ctx[0].n_samp = 9'(N_SAMP_MAX);
-    cfg.ctx[0].n_range = 9'(N_RANGE_MAX);
-    cfg.ctx[0].recip_ns = 16'd256;
-    if (!$value$plusargs("range_shift=%h", range_shift)) range_shift = 'hFE;
-    if (!$value$plusargs("doppler_shift=%h", doppler_shift)) doppler_shift = 'h3F;
+    cfg.ctx[0].n_tx = 4'(n_tx);
+    cfg.ctx[0].n_loop = 8'(n_loop);
+    cfg.ctx[0].n_samp = 9'(n_samp);
+    cfg.ctx[0].n_range = 9'(n_range);
+    cfg.ctx[0].recip_ns = 16'(65536 / n_samp);
     cfg.ctx[0].range_shift = 8'(range_shift);
     cfg.ctx[0].doppler_shift = 7'(doppler_shift);
-    cfg.ctx[0].table_set = 1'b0;
+    cfg.ctx[0].table_set = 1'(table_set);
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
     write_tables({dir, "/tables.txt"});
-    $display("tb_chain: streaming a full-size frame");
+    $display("tb_chain: streaming a frame of %0d slots, %0d loops, %0d samples, %0d range bins",
+             n_tx, n_loop, n_samp, n_range);
     stream_frame();
     waited = 0;
     while (!acq.done && waited < TIMEOUT) begin
@@ -310,6 +254,10 @@ module tb_chain;
       waited++;
     end
     if (!acq.done) $fatal(1, "tb_chain: acquisition never finished");
+    if (u_mem.rc_writes_pending() != 0) begin
+      $display("tb_chain: FAIL range cube done with writes in flight");
+      failures++;
+    end
     $display("tb_chain: range cube done at cycle %0d, %0d range saturation events", cycle,
              range_sat);
 
@@ -323,8 +271,15 @@ module tb_chain;
       waited++;
     end
     if (!stage.done) $fatal(1, "tb_chain: Doppler never finished");
+    if (u_mem.writes_pending() != 0) begin
+      $display("tb_chain: FAIL Doppler done with writes in flight");
+      failures++;
+    end
     $display("tb_chain: Doppler done at cycle %0d after %0d cycles, %0d Doppler saturation events",
              cycle, waited, doppler_sat);
+    @(negedge clk);
+    failures += u_mem.errors;
+    $fdisplay(out_fd, "SAT %0d %0d", range_sat, doppler_sat);
     $fclose(out_fd);
     if (failures != 0) $fatal(1, "tb_chain: %0d failures", failures);
     $finish;

@@ -1,4 +1,4 @@
-# Range-Doppler chain SQNR measurement
+# Range-Doppler chain unit test and SQNR measurement
 
 CHAIN_BUILD := $(BUILD)/chain
 CHAIN_SIM   := $(CHAIN_BUILD)/Vtb_chain
@@ -6,9 +6,12 @@ CHAIN_SRC   := rtl/pkg/mrs_pkg.sv $(wildcard rtl/if/*.sv) $(wildcard rtl/common/
                $(shell cat rtl/range_fft/range_fft.f) $(shell cat rtl/doppler/doppler.f) \
                rtl/assert/mrs_hs_chk.sv rtl/assert/mrs_fifo_chk.sv rtl/assert/mrs_common_bind.sv \
                $(shell cat rtl/range_fft/assert.f) $(shell cat rtl/doppler/assert.f) \
-               dv/unit/chain/tb_chain.sv
+               dv/unit/common/mrs_tb_pkg.sv dv/unit/common/mrs_tb_stream_src.sv \
+               dv/unit/common/mrs_tb_mem.sv dv/unit/chain/tb_chain.sv
 
-.PHONY: sqnr
+UNIT_TESTS += test-chain
+
+.PHONY: sqnr test-chain
 
 $(CHAIN_SIM): $(CHAIN_SRC)
 	@echo "== chain: build testbench"
@@ -19,3 +22,8 @@ $(CHAIN_SIM): $(CHAIN_SRC)
 sqnr: $(CHAIN_SIM)
 	@echo "== chain: SQNR of a full-scale tone"
 	$(PYTHON) dv/unit/chain/sqnr.py --sim $(CHAIN_SIM) --work $(CHAIN_BUILD)/run --run-args "$(VL_RUN)"
+
+test-chain: $(CHAIN_SIM)
+	@echo "== chain: unit test"
+	$(PYTHON) dv/unit/chain/chain_test.py --sim $(CHAIN_SIM) --work $(CHAIN_BUILD)/test \
+	  --cases dv/tests/cases/chain.json --run-args "$(VL_RUN)"
