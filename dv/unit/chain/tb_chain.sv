@@ -67,22 +67,22 @@ module tb_chain;
     .dc_wr  (dc_wr)
   );
 
-  string         dir;
-  int            out_fd;
-  int            failures;
-  int            range_sat;
-  int            doppler_sat;
-  bit            full_units;
+  string        dir;
+  int           out_fd;
+  int           failures;
+  int           range_sat;
+  int           doppler_sat;
+  bit           full_units;
 
   // Frame geometry
-  int            n_tx;
-  int            n_loop;
-  int            n_samp;
-  int            n_range;
-  int            receivers;
+  int           n_tx;
+  int           n_loop;
+  int           n_samp;
+  int           n_range;
+  int           receivers;
 
   // Input lines of the first receivers, in (slot, loop, receiver, sample) order
-  logic   [31:0] samples     [MAX_SAMPLES];
+  logic  [31:0] samples     [MAX_SAMPLES];
 
   initial begin
     clk = 1'b0;

@@ -43,8 +43,8 @@ module mrs_tb_mem
 
   // Range cube in tile order, and the answers to give
   logic      [AXI_DATA_W-1:0] tiles                   [TILE_MEM_BEATS];
-  bit                         tile_error              [           int];
-  bit                         write_error             [           int];
+  bit                         tile_error              [int];
+  bit                         write_error             [int];
 
   // Doppler cube units received, for the testbench to take
   dc_unit_t                   dc_units                [             $];
@@ -228,8 +228,7 @@ module mrs_tb_mem
           unit.data[beat*AXI_DATA_W+:AXI_DATA_W] = dc_beat_queue.pop_front();
         end
         unit.error = write_error.exists(
-            cell_key(int'(unit.req.range), int'(unit.req.doppler), int'(unit.req.group))
-        );
+            cell_key(int'(unit.req.range), int'(unit.req.doppler), int'(unit.req.group)));
         dc_units.push_back(unit);
         response.ready_at = cycle + longint'(rand_range(rsp_lat_min, rsp_lat_max));
         response.error = unit.error;

@@ -8,9 +8,9 @@ package mrs_tb_pkg;
 
   // Doppler cube unit as the memory model received it
   typedef struct {
-    mrs_mreq_t                               req;
-    logic      [DC_UNIT_BEATS*AXI_DATA_W-1:0] data;
-    logic                                    error;
+    mrs_mreq_t                           req;
+    logic [DC_UNIT_BEATS*AXI_DATA_W-1:0] data;
+    logic                                error;
   } dc_unit_t;
 
   function automatic int rand_range(int low, int high);
