@@ -4,7 +4,7 @@ DOPPLER_BUILD := $(BUILD)/doppler
 DOPPLER_SIM   := $(DOPPLER_BUILD)/Vtb_doppler
 DOPPLER_SRC   := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/doppler/doppler.f) \
                  $(ASSERT_SHARED) $(shell cat rtl/doppler/assert.f) \
-                 dv/unit/doppler/tb_doppler.sv
+                 dv/unit/common/mrs_tb_pkg.sv dv/unit/common/mrs_tb_mem.sv dv/unit/doppler/tb_doppler.sv
 
 UNIT_TESTS += test-doppler
 

@@ -6,7 +6,7 @@ INGEST_BUILD := $(BUILD)/ingest
 INGEST_DIR   := dv/unit/ingest
 INGEST_FILES := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/ingest/ingest.f) \
                 $(ASSERT_SHARED) $(shell cat rtl/ingest/assert.f) \
-                $(INGEST_DIR)/tb_ingest.sv
+                dv/unit/common/mrs_tb_stream_src.sv $(INGEST_DIR)/tb_ingest.sv
 
 .PHONY: test-ingest
 
@@ -23,4 +23,4 @@ test-ingest:
 	  +out=$(INGEST_BUILD)/dump.txt +seed=$(SEED)
 	@echo "== test-ingest: check"
 	$(PYTHON) $(INGEST_DIR)/ingest_test.py check $(INGEST_BUILD)/stim.txt $(INGEST_BUILD)/configs.txt \
-	  $(INGEST_BUILD)/dump.txt
+	  $(INGEST_BUILD)/dump.txt dv/tests/cases/ingest.json

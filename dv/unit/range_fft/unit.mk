@@ -6,7 +6,7 @@ RANGE_FFT_BUILD := $(BUILD)/range_fft
 RANGE_FFT_DIR   := dv/unit/range_fft
 RANGE_FFT_FILES := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/range_fft/range_fft.f) \
                    $(ASSERT_SHARED) $(shell cat rtl/range_fft/assert.f) \
-                   $(RANGE_FFT_DIR)/tb_range_fft.sv
+                   dv/unit/common/mrs_tb_stream_src.sv $(RANGE_FFT_DIR)/tb_range_fft.sv
 
 .PHONY: test-range_fft
 
