@@ -36,3 +36,6 @@ export CORE_UTILIZATION  = 30
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
+
+# Macros in back-to-back columns, pin edges clear of the M5 straps
+export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_CONFIG_DIR)macro_place.tcl)
