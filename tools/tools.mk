@@ -70,10 +70,12 @@ pnr-signoff:
 	  SIGNOFF_REPORT=$(abspath $(PNR_UNIT_DIR)/signoff.txt) >/dev/null
 	@test -s $(PNR_UNIT_DIR)/signoff.txt || { echo "== pnr: FAIL: no sign-off figures for $(PNR_UNIT)"; exit 1; }
 	@cat $(PNR_UNIT_DIR)/signoff.txt | sed 's/^/== pnr: /'
-	@grep -q '^result *pass$$' $(PNR_UNIT_DIR)/signoff.txt || { echo "== pnr: FAIL: $(PNR_UNIT)"; exit 1; }
+	@python3 syn/layout/signoff_check.py $(PNR_UNIT_DIR)/signoff.txt \
+	  $(PNR_UNIT_DIR)/flow/reports/asap7/$(PNR_UNIT)/base || { echo "== pnr: FAIL: $(PNR_UNIT)"; exit 1; }
 
 pnr: pnr-netlist
 	@echo "== pnr: $(PNR_UNIT) through layout on $(PNR_CORES) cores, log in $(PNR_UNIT_DIR)/flow.log"
+	@rm -rf $(PNR_UNIT_DIR)/flow $(PNR_UNIT_DIR)/signoff.txt
 	@set -o pipefail; status=0; \
 	$(PNR_FLOW) 2>&1 | tee $(PNR_UNIT_DIR)/flow.log \
 	  | { grep --line-buffered -E '^[0-9]_[0-9a-z_]+ +[0-9]+ +[0-9]+' || true; } \
