@@ -11,7 +11,7 @@ set strap_pitch 5.4
 set strap_pair_offset 0.396
 set pin_offset [expr {$strap_pair_offset + $strap_pitch / 2}]
 
-# Tracks of M4 every 0.048 um from the die edge, which the pins must meet
+# M4 and M5 tracks lie every 0.048 um, 0.012 um from the die edge
 set track_pitch 0.048
 set row_gap 1.056
 set core_margin 2.0
@@ -33,10 +33,9 @@ proc snap_up {value pitch} {
 # Move a pin edge by under half a track so that the nearest M5 track lies just
 # outside it, half a track from the pin centre. A via on that track then keeps
 # its M4 enclosure clear of the macro's supply rails.
-proc align_edge {edge outward} {
-  global track_pitch
-  set offset [expr {$track_pitch / 4 - $outward * $track_pitch / 4}]
-  return [expr {round(($edge - $offset) / $track_pitch) * $track_pitch + $offset}]
+proc align_edge {edge outward pitch} {
+  set offset [expr {$pitch / 4 - $outward * $pitch / 4}]
+  return [expr {round(($edge - $offset) / $pitch) * $pitch + $offset}]
 }
 
 # Check each master's pins and count them
@@ -114,8 +113,8 @@ foreach pair $pairs {
   # Place the left column pins left, the right one pins right
   set stack [expr {$pitch * max([llength $left], [llength $right]) - $row_gap}]
   set y0 [snap_up [expr {$core_ly + ($core_uy - $core_ly - $stack) / 2}] $track_pitch]
-  set left_x [align_edge $x -1]
-  set right_x [expr {[align_edge [expr {$x + $pair_width}] 1] - $width}]
+  set left_x [align_edge $x -1 $track_pitch]
+  set right_x [expr {[align_edge [expr {$x + $pair_width}] 1 $track_pitch] - $width}]
   foreach {column orientation x_macro} [list $left R0 $left_x $right MY $right_x] {
     set y $y0
     foreach inst $column {
