@@ -39,3 +39,6 @@ export PLACE_DENSITY     = 0.60
 
 # Macros in back-to-back columns, pin edges clear of the M5 straps
 export MACRO_PLACEMENT_TCL = $(abspath $(LAYOUT_CONFIG_DIR)macro_place.tcl)
+
+# Port delays from the clock pin of a register, so that they follow the tree
+export POST_FLOORPLAN_TCL = $(abspath $(LAYOUT_CONFIG_DIR)port_clock.tcl)
