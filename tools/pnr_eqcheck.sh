@@ -6,6 +6,7 @@ set -euo pipefail
 unit=${1:?usage: pnr_eqcheck.sh UNIT UNIT_DIR}
 unit_dir=${2:?usage: pnr_eqcheck.sh UNIT UNIT_DIR}
 budget=${EQCHECK_BUDGET:-1800}
+threads=${EQCHECK_THREADS:-2}
 gatesyn=${GATESYN:-gatesyn}
 eqcheck=${EQCHECK:-eqcheck}
 
@@ -73,6 +74,7 @@ hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
 budget_wall_s: $budget
+threads: $threads
 EOF
 
 echo "== eqcheck: $unit routed netlist against the RTL"

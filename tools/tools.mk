@@ -43,10 +43,8 @@ PNR_CORES     ?= 4
 PNR_UNIT       = $(patsubst mrs_%,%,$(UNIT))
 PNR_UNIT_DIR   = $(PNR_DIR)/$(PNR_UNIT)
 PNR_CONFIG    := syn/layout/config.mk
-# The hook has the port delays' virtual clock follow the clock tree (syn/mrs_top.sdc)
 PNR_FLOW       = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
                  DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) UNIT=$(PNR_UNIT) \
-                 POST_FLOORPLAN_TCL=$(abspath tools/pnr_floorplan.tcl) \
                  UNIT_NETLIST=$(abspath $(PNR_UNIT_DIR)/netlist/unit.v) \
                  WORK_HOME=$(abspath $(PNR_UNIT_DIR)/flow) \
                  OPENROAD_EXE=$(shell command -v $(LAYPNR)) NUM_CORES=$(PNR_CORES)
