@@ -819,7 +819,7 @@ void Testbench::apply_apb() {
 // it is decided in the last cycle before the block enters reset, otherwise it
 // waits and is decided in the first cycle after the reset
 void Testbench::apb_write_over_reset(uint32_t addr, uint32_t data, uint32_t cycles, bool axi_too,
-                                     bool access_in_reset) {
+                                     bool block_too, bool access_in_reset) {
   apb_active_ = true;
   psel_ = true;
   penable_ = false;
@@ -830,11 +830,11 @@ void Testbench::apb_write_over_reset(uint32_t addr, uint32_t data, uint32_t cycl
   apb_done_ = false;
   drop_after_done_ = true;
   apply_apb();
-  if (access_in_reset) reset_begin(axi_too, true);
+  if (access_in_reset) reset_begin(axi_too, block_too);
   cycle();
   penable_ = true;
   apply_apb();
-  if (!access_in_reset) reset_begin(axi_too, true);
+  if (!access_in_reset) reset_begin(axi_too, block_too);
   for (uint32_t k = access_in_reset ? 1 : 0; k < cycles; k++) cycle();
   rst_n_ = axi_rst_n_ = true;
   const uint64_t start = time_;

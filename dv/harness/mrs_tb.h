@@ -95,7 +95,7 @@ class Testbench {
   void setup_ring(uint64_t base, uint32_t size_log);
   void commit(int expect_err = -1);
   void apb_write_over_reset(uint32_t addr, uint32_t data, uint32_t cycles, bool axi_too,
-                            bool access_in_reset);
+                            bool block_too, bool access_in_reset);
   void reset_begin(bool axi_too, bool block_too);
 
   // Stream

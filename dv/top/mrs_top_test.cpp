@@ -356,7 +356,7 @@ void test_resets(Testbench &tb, const Scene &scene) {
     // An APB write decided just before the reset is cleared by it, and one whose
     // first access cycle falls in reset lands afterwards
     const bool access_in_reset = index % 2 == 0;
-    tb.apb_write_over_reset(MRS_REG_COAL_COUNT, 0x55, 3, item.axi, access_in_reset);
+    tb.apb_write_over_reset(MRS_REG_COAL_COUNT, 0x55, 3, item.axi, item.block, access_in_reset);
     const uint32_t coal = tb.apb_read(MRS_REG_COAL_COUNT, 0);
     check(tb, coal == (access_in_reset ? 0x55u : 0u),
           std::string("APB write ") + (access_in_reset ? "waiting in reset lands after it"
