@@ -136,6 +136,61 @@ def threshold_tie(rng, spec):
     return frames
 
 
+def window_sizes(grid, n_range, ctrl):
+    settings = model.Settings(ctrl, 0)
+    return {len(model.training_cells(grid, n_range, row, col, settings))
+            for row in range(n_range) for col in range(N_DOPPLER)}
+
+
+def two_cells(rng, spec):
+    """One training cell each side along Doppler and none along range."""
+    frames = []
+    for n_range, guard_range, train_range, train_doppler, os_mode, rank in (
+            (2, 1, 1, 1, 0, 18), (2, 3, 8, 0, 0, 18), (4, 3, 2, 1, 1, 2),
+            (2, 2, 0, 1, 1, 0)):
+        level = 2 ** rng.randint(4, 20)
+        grid = noise_grid(rng, n_range, level)
+        add_targets(rng, grid, 2 * n_range, level)
+        ctrl = ctrl_word(os_mode=os_mode, guard_range=guard_range,
+                         guard_doppler=rng.randint(0, 3),
+                         train_range=train_range, train_doppler=train_doppler,
+                         rank=rank)
+        require(window_sizes(grid, n_range, ctrl) == {2},
+                "window of other than two cells")
+        found = model.detect(grid, n_range, ctrl, 0x0300)
+        require(len(found) > 0, "no detection")
+        frames.append(dict(n_range=n_range, ctrl=ctrl, scale=0x0300,
+                           grid=grid))
+    return frames
+
+
+def clamped(rng, spec):
+    """Training fields of 0 and 9 to 15 in both modes."""
+    n_range = 24
+    frames = []
+    for os_mode, train_range, train_doppler in (
+            (0, 0, 9), (0, 15, 0), (1, 12, 0), (1, 0, 15)):
+        grid = noise_grid(rng, n_range, 300)
+        add_targets(rng, grid, n_range, 300)
+        ctrl = ctrl_word(os_mode=os_mode, train_range=train_range,
+                         train_doppler=train_doppler, rank=rng.randint(1, 31))
+        used = ctrl_word(os_mode=os_mode,
+                         train_range=min(max(train_range, 1), 8),
+                         train_doppler=min(max(train_doppler, 1), 8),
+                         rank=(ctrl >> 24) & 31)
+        settings = model.Settings(ctrl, 0)
+        count = len(model.training_cells(grid, n_range, n_range // 2, 0,
+                                         settings))
+        require(count == 2 * (settings.train_range + settings.train_doppler),
+                "window size %d" % count)
+        require(model.detect(grid, n_range, ctrl, 0x0600)
+                == model.detect(grid, n_range, used, 0x0600),
+                "clamped field differs from its value in range")
+        frames.append(dict(n_range=n_range, ctrl=ctrl, scale=0x0600,
+                           grid=grid))
+    return frames
+
+
 def random_frames(rng, spec):
     frames = []
     for _ in range(spec.get("frames", 1)):
@@ -196,6 +251,8 @@ SCENARIOS = {
     "plateaus": plateaus,
     "edges": edges,
     "threshold_tie": threshold_tie,
+    "two_cells": two_cells,
+    "clamped": clamped,
     "random": random_frames,
     "overflow": overflow,
     "aborted": aborted,
