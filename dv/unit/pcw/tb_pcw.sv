@@ -182,6 +182,9 @@ module tb_pcw;
   localparam int FRAME_DRAWS = 7;
   localparam int DET_DRAWS = 17;
 
+  // Draws of make_frame alone, without the abort and size picks of run_frames
+  localparam int MAKE_DRAWS = FRAME_DRAWS - 2;
+
   // Each process draws from its own generator, seeded from the test seed
   function automatic int unsigned stream_seed(input int stream);
     int seed = 1;
@@ -237,7 +240,12 @@ module tb_pcw;
   mrs_dml2_res_t dml2_q       [$];
   int            gap_pct = 50;
 
-  task automatic queue_frame(input frame_t f);
+  // Set by a step that holds the design for millions of cycles with no
+  // traffic. The drivers stop waking at every cycle, which would take most
+  // of the run time, and the checks go on.
+  bit            drivers_idle = 0;
+
+  task automatic queue_records(input frame_t f);
     foreach (f.dets[i]) begin
       det_t d = f.dets[i];
       mrs_meta_t m = '0;
@@ -270,19 +278,20 @@ module tb_pcw;
         dml2_q.push_back(r2);
       end
     end
-    begin
-      mrs_meta_t   m = '0;
-      int unsigned filler_low;
-      int unsigned filler_high;
-      filler_low = $urandom;
-      filler_high = $urandom;
-      m.is_end = 1'b1;
-      m.det = $bits(mrs_det_t)'({filler_high, filler_low});
-      m.read_error = 1'($urandom);
-      m.total = 16'(f.total);
-      m.drops = 16'(f.drops);
-      meta_q.push_back(m);
-    end
+  endtask
+
+  task automatic queue_end(input frame_t f);
+    mrs_meta_t   m = '0;
+    int unsigned filler_low;
+    int unsigned filler_high;
+    filler_low = $urandom;
+    filler_high = $urandom;
+    m.is_end = 1'b1;
+    m.det = $bits(mrs_det_t)'({filler_high, filler_low});
+    m.read_error = 1'($urandom);
+    m.total = 16'(f.total);
+    m.drops = 16'(f.drops);
+    meta_q.push_back(m);
   endtask
 
   // Each source offers its head with random gaps and holds it until taken. The
@@ -296,6 +305,7 @@ module tb_pcw;
     port.data = '0; \
     process::self().srandom(stream_seed(stream)); \
     forever begin \
+      if (drivers_idle) @(negedge drivers_idle); \
       @(negedge clk); \
       gap_pick = $urandom_range(99, 0); \
       if (taken) void'(queue.pop_front()); \
@@ -360,6 +370,7 @@ module tb_pcw;
     int unsigned run_cycles;
     process::self().srandom(stream_seed(8));
     forever begin
+      if (drivers_idle) @(negedge drivers_idle);
       @(negedge clk);
       if (pauses_wanted) begin
         repeat (3) begin
@@ -381,6 +392,7 @@ module tb_pcw;
     cfg.ring_tail = '0;
     process::self().srandom(stream_seed(5));
     forever begin
+      if (drivers_idle) @(negedge drivers_idle);
       @(negedge clk);
       consume_pick = $urandom_range(99, 0);
       step_pick = $urandom;
@@ -420,7 +432,8 @@ module tb_pcw;
   int frames_started = 0;
   int frames_done = 0;
 
-  task automatic run_frame(input frame_t f);
+  // Start a frame and queue its records; the end marker is queued by finish_frame
+  task automatic start_frame(input frame_t f);
     int index = frames.size();
     frames.push_back(f);
     foreach (f.dets[i]) entry_is_summary.push_back(0);
@@ -454,9 +467,18 @@ module tb_pcw;
 
     // Results may arrive at any time after the start
     repeat ($urandom_range(5, 0)) @(negedge clk);
-    queue_frame(f);
+    queue_records(f);
+  endtask
+
+  task automatic finish_frame(input frame_t f);
+    queue_end(f);
     while (frames_done < frames_started) @(negedge clk);
     repeat ($urandom_range(10, 0)) @(negedge clk);
+  endtask
+
+  task automatic run_frame(input frame_t f);
+    start_frame(f);
+    finish_frame(f);
   endtask
 
   function automatic frame_t make_frame(input int number, input int count, input bit aborted);
@@ -679,6 +701,7 @@ module tb_pcw;
     int unsigned tag_pick;
     process::self().srandom(stream_seed(7));
     forever begin
+      if (drivers_idle) @(negedge drivers_idle);
       @(negedge clk);
       req_pick  = $urandom_range(99, 0);
       data_pick = $urandom_range(99, 0);
@@ -709,6 +732,10 @@ module tb_pcw;
   // ---------------------------------------------------------------------------
 
   int frame_number = 0;
+
+  // Cycles of 10 ns that the held step keeps records pending, past the range
+  // of the 24-bit coalescing timer
+  localparam longint HOLD_CYCLES = (longint'(1) << 24) + 64;
 
   // A step that asks for aborted frames gets at least one, in its last frame
   task automatic run_frames(input int count, input int max_dets, input int pct_aborted);
@@ -786,6 +813,52 @@ module tb_pcw;
     gap_pct = 50;
     if (timeout_irqs == irqs_before) fail("no RECORDS interrupt from the timeout");
 
+    // Run the held step with seed 1 only, because it takes 2^24 cycles
+    if (seed == 1) begin
+      string  start_state;
+      frame_t f;
+      int     waited;
+      $display("-- records pending past the timer's range, then the longest timeout");
+      cfg.coal_count   = 16'hFFFF;
+      cfg.coal_timeout = '0;
+      irqs_before = records_irqs;
+      start_state = process::self().get_randstate();
+      f = make_frame(frame_number, 6, 0);
+      check_draws(start_state, MAKE_DRAWS + DET_DRAWS * f.dets.size(), frame_number);
+      start_frame(f);
+
+      // Wait for every record's response, with the summary still owed
+      waited = 0;
+      while ((expected.size() > 1 || data_seen != responses) && waited < 100000) begin
+        @(negedge clk);
+        waited++;
+      end
+      if (waited >= 100000) fail("records of the held frame not answered");
+
+      // Hold them pending with the timeout off and the count out of reach.
+      // The drivers idle from a rising edge to a rising edge, so that every
+      // one of them stops and resumes at the same point of its loop.
+      start_cycle = cycle;
+      @(posedge clk);
+      drivers_idle = 1;
+      #(HOLD_CYCLES * 10);
+      drivers_idle = 0;
+      @(negedge clk);
+      $display("   %0d records pending for %0d cycles, %0d RECORDS interrupts",
+               coal_pending, cycle - start_cycle, records_irqs - irqs_before);
+      if (coal_pending != f.dets.size()) fail("held records not pending");
+      if (cycle - start_cycle < HOLD_CYCLES) fail("hold shorter than the timer's range");
+      if (records_irqs != irqs_before) fail("RECORDS interrupt while the timeout is off");
+
+      // Check that records older than any timeout fire once one is set
+      cfg.coal_timeout = 24'hFF_FFFF;
+      repeat (4) @(negedge clk);
+      if (records_irqs != irqs_before + 1) fail("no RECORDS interrupt from the longest timeout");
+      cfg.coal_timeout = '0;
+      finish_frame(f);
+      frame_number++;
+    end
+
     $display("-- pipelined writes");
     cfg.coal_count = 16'd1;
     cfg.coal_timeout = '0;
@@ -830,8 +903,10 @@ module tb_pcw;
     $finish;
   end
 
+  // The held step adds its cycles of 10 ns to the usual limit
   initial begin
     #100ms;
+    #(HOLD_CYCLES * 10);
     $display("FAIL: timeout");
     $fatal(1);
   end
