@@ -610,7 +610,11 @@ Coalescing counts records whose write response has returned and that no
 RECORDS event has yet covered. RECORDS is set when that count reaches
 ``COAL_COUNT`` (a value of 0 acts as 1), or when ``COAL_TIMEOUT`` cycles have
 passed since the oldest such record returned (a value of 0 disables the
-timeout). Either event, and a summary's response, clears the count.
+timeout). Either event, and a summary's response, clears the count. The age of
+the oldest record keeps growing while the timeout is disabled, and it saturates
+rather than wrapping, so a record older than 2^24 - 1 cycles stays older than
+any timeout. A write of ``COAL_TIMEOUT`` that is shorter than the age of the
+oldest pending record therefore sets RECORDS in the next cycles.
 
 Errors
 ------
@@ -874,7 +878,7 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
    * - 0x120
      - ``CFAR_CTRL``
      - 0x1208_4110
-     - bit 0 OS mode, 5:4 guard cells along range, 9:8 guard cells along Doppler, 15:12 training cells along range (1 to 8), 19:16 training cells along Doppler (1 to 8), 28:24 OS rank k
+     - bit 0 OS mode, 5:4 guard cells along range, 9:8 guard cells along Doppler, 15:12 training cells along range (1 to 8), 19:16 training cells along Doppler (1 to 8), 28:24 OS rank k. A training count of 0 is used as 1, and 9 to 15 as 8
    * - 0x124
      - ``CFAR_SCALE``
      - 0x0A00
