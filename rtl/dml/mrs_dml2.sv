@@ -21,7 +21,15 @@ module mrs_dml2
   logic             frame_slot;
   logic [TAU_W-1:0] tau2;
 
-  assign tau2 = cfg.ctx[frame_slot].dml_tau2;
+  // Register tau2 away from the context port. The first decision of a frame
+  // comes long after the slot is taken, so the copy is always current.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tau2 <= '0;
+    end else begin
+      tau2 <= cfg.ctx[frame_slot].dml_tau2;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -217,6 +225,7 @@ module mrs_dml2
 
   mrs_dml_pairtab u_pairtab (
     .clk    (clk),
+    .rst_n  (rst_n),
     .tbl    (tbl),
     .rd_en  (tab_en),
     .rd_addr(tab_addr),
