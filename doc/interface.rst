@@ -691,7 +691,7 @@ decided in the first cycle after the reset (see `Resets`_).
      - ``ID``
      - RO
      - 0x4D520100
-     - block identifier and version
+     - bits 31:16 block identifier 0x4D52, 15:8 major version 1, 7:0 minor version 0
    * - 0x004
      - ``CTRL``
      - RW

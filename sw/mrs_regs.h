@@ -14,6 +14,12 @@
 /* Control and status */
 #define MRS_ID_OFFSET                 0x000u
 #define MRS_ID_RESET                  0x4D520100u
+#define MRS_ID_BLOCK_SHIFT            16u
+#define MRS_ID_BLOCK_MASK             0xFFFFu
+#define MRS_ID_MAJOR_SHIFT            8u
+#define MRS_ID_MAJOR_MASK             0xFFu
+#define MRS_ID_MINOR_SHIFT            0u
+#define MRS_ID_MINOR_MASK             0xFFu
 
 #define MRS_CTRL_OFFSET               0x004u
 #define MRS_CTRL_RESET                0x00000000u
