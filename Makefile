@@ -39,9 +39,9 @@ help:
 	@echo "test   unit and top-level tests"
 	@echo "elab   design read whole by synthesis"
 	@echo "formal proofs of the shared blocks and units"
-	@echo "coverage  line and branch coverage of the RTL"
+	@echo "coverage  the tests once more with line, branch and cover-point coverage"
 	@echo "mutants  deliberate test bugs against their tests"
-	@echo "ci     lint, test, elab, formal and mutants"
+	@echo "ci     lint, coverage, elab, formal and mutants"
 
 # Verilator and slang need a definition of every module, so lint reads the
 # macro models for their ports, although the shipped list leaves them out

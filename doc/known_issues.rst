@@ -50,3 +50,7 @@ changed by these results. None of these issues corrupts data or hangs the block.
    * - Mutant equivalence
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is
        waived as equivalent, proved with ``dv/mutants/prove.py``.
+   * - Reset cases outside CI
+     - ``make top-resets-all`` (all six reset cases) was not run to its end on
+       the release commit. ``make top-resets`` in CI runs four of them and
+       passes.
