@@ -50,7 +50,7 @@ changed by these results. None of these issues corrupts data or hangs the block.
    * - Mutant equivalence
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is
        waived as equivalent, proved with ``dv/mutants/prove.py``.
-   * - Reset cases outside CI
-     - ``make top-resets-all`` (all six reset cases) was not run to its end on
-       the release commit. ``make top-resets`` in CI runs four of them and
-       passes.
+   * - CI run time
+     - ``.ci/run`` took 3,097 s on the release commit, with layout and the
+       gate-level test on the same eight cores. The half-hour aim of CI was not
+       shown by a run on an idle machine.
