@@ -15,15 +15,11 @@ sys.path.insert(0, os.path.join(HERE, "..", "range_fft"))
 sys.path.insert(0, os.path.join(HERE, "..", "doppler"))
 import doppler_model  # noqa: E402
 import range_fft_model  # noqa: E402
+from test_doppler import hann, parse_unit  # noqa: E402
 
 N_RX = 16
 N_TX_MAX = 12
 N_LOOP_MAX = 128
-
-
-def hann(points):
-    n = np.arange(points)
-    return np.minimum(65535, np.floor(65536 * 0.5 * (1 - np.cos(2 * np.pi * n / points)) + 0.5)).astype(np.int64)
 
 
 def usual_steps(n_tx):
@@ -83,19 +79,6 @@ def model(case, re, im, range_window, doppler_window, steps):
     cube, nci, doppler_sat = doppler_model.frame(rc, n_tx, n_loop, n_range, case["doppler_shift"],
                                                  doppler_window, steps, set())
     return cube, nci, range_sat, doppler_sat
-
-
-def parse_unit(hex_beats):
-    samples = np.zeros((32, 2), dtype=np.int64)
-    for beat, text in enumerate(hex_beats):
-        value = int(text, 16)
-        for lane in range(8):
-            word = (value >> (32 * lane)) & 0xFFFFFFFF
-            re = word & 0xFFFF
-            im = word >> 16
-            samples[8 * beat + lane] = [re - 65536 if re >= 32768 else re,
-                                        im - 65536 if im >= 32768 else im]
-    return samples
 
 
 def parse_output(path):
