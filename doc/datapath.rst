@@ -14,5 +14,6 @@ means clamp to the range of an n-bit two's complement value.
 .. include:: datapath/snap.rst
 .. include:: datapath/bf.rst
 .. include:: datapath/dml.rst
+.. include:: datapath/bfp.rst
 .. include:: datapath/mem.rst
 .. include:: datapath/pcw.rst

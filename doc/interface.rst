@@ -118,18 +118,19 @@ beats (``awsize``/``arsize`` = 5), with every strobe set, and no burst crosses a
      - range-cube unit write, 4 beats
    * - 1
      - Doppler
-     - range-cube tile read, four bursts of 128 beats
+     - range-cube tile read, four bursts of 128 beats (16-bit format)
    * - 2
      - Doppler
      - Doppler-cube unit write, 4 beats
    * - 3
      - snapshot fetch
-     - snapshot read, 24 beats, split in two bursts at a 4 KB boundary
+     - snapshot read, 24 beats (16-bit format), split in two bursts at a 4 KB boundary
    * - 4
      - point-cloud writer
      - ring entry write, 1 beat
 
-The master keeps at most 32 reads and 32 writes outstanding. It issues a write
+The BFP format changes the lengths of tile and snapshot reads, as `Cube
+format`_ lists. The master keeps at most 32 reads and 32 writes outstanding. It issues a write
 address only when all beats of that burst are held in the block, and W beats
 follow the order of the write addresses. ``rready`` and ``bready`` are high
 whenever the block is out of reset, because every read is issued only after its
@@ -305,7 +306,7 @@ is free.
 Configuration
 -------------
 
-The registers that describe a frame form the pending set at 0x100 to 0x15C.
+The registers that describe a frame form the pending set at 0x100 to 0x160.
 Writing 1 to ``CTRL.COMMIT`` arms the pending set, and the next admitted frame
 takes it as the active set. At every frame admission the active set is copied
 into the context of the frame's slot, so a configuration that you commit once
@@ -428,7 +429,8 @@ set.
 Memory layouts
 --------------
 
-A cube sample is 4 bytes, I in the lower and Q in the upper 16 bits, two's
+This section gives the 16-bit format. The BFP format is given in `Cube
+format`_. A cube sample is 4 bytes, I in the lower and Q in the upper 16 bits, two's
 complement, little endian. Cube bases are 4 KB aligned, and each cube takes
 25,165,824 bytes whatever the geometry, because the layouts use full-size
 strides. Bytes of a cube that the geometry does not reach are not written.
@@ -454,6 +456,136 @@ Doppler cube ``DC[s]`` at ``DC_BASE[s]``
 Descriptor ring at ``RING_BASE``
    ``2^RING_SIZE`` entries of 32 bytes. Entry ``k`` of the block's running entry
    count sits at ``RING_BASE + (k mod 2^RING_SIZE) * 32``.
+
+Cube format
+-----------
+
+Each frame stores both of its cubes in one of two formats, chosen by
+``CUBE_FORMAT.BFP`` in its configuration. The 16-bit format (``BFP`` = 0, the
+reset value) is the one described above. The block-floating-point (BFP) format
+(``BFP`` = 1) stores a cube in half the space and halves its memory traffic.
+The format is part of the frame's context, so two frames in flight can use
+different formats, and every transfer follows the format of the frame whose
+buffer it addresses. The bases and the 25,165,824-byte buffers stay as they
+are, and a BFP cube uses the first half of its buffer.
+
+Block
+~~~~~
+
+A BFP block holds the 16 receivers of one transmit slot at one cell, with one
+scale, in one 32-byte beat. The cell is (range bin, chirp loop) in the range
+cube and (range bin, Doppler bin) in the Doppler cube.
+
+.. list-table:: BFP block
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - e
+     - exponent, 0 to 9
+   * - 6:4
+     - f
+     - fraction of the scale, 0 to 7
+   * - 31:7
+     - reserved
+     - written as zero, ignored on read
+   * - 32 + 14x + 6 : 32 + 14x
+     - m_I[x]
+     - I mantissa of receiver ``x``, signed
+   * - 32 + 14x + 13 : 32 + 14x + 7
+     - m_Q[x]
+     - Q mantissa of receiver ``x``, signed
+
+The step of a block is ``(8 + f) * 2^(e - 3)``, from 1 (``e`` = 0, ``f`` = 0) to
+960 (``e`` = 9, ``f`` = 7). A component decodes as
+``sat16((m * (8 + f) * 2^e + 4) >> 3)``, which is ``m`` times the step rounded
+to an integer and saturated to 16 bits. A block whose exponent is above 9 is a
+format error and decodes as zeros. A zero block (all 256 bits zero) decodes as
+zeros. The encoder, its rounding and the error bounds are given in
+:doc:`datapath`.
+
+Layouts
+~~~~~~~
+
+Range cube ``RC[s]`` in BFP
+   A unit is range block ``b`` (bins ``2b`` and ``2b + 1``) of the slot pair
+   ``p`` (slots ``2p`` and ``2p + 1``) at loop ``l``. It holds four blocks in
+   128 bytes at byte offset ``((b * 6 + p) * 128 + l) * 128``, and beat ``j``
+   of the unit is the block of slot ``2p + (j >> 1)`` and bin ``2b + (j & 1)``.
+   The 128 loops of one (``b``, ``p``) form a 16 KB tile. Units are written for
+   ``b`` < ``N_r / 2``, ``p`` < ``ceil(N_tx / 2)`` and ``l`` < ``N_l``. When
+   ``N_tx`` is odd, the blocks of slot ``N_tx`` in the last pair are written as
+   zero blocks.
+
+Doppler cube ``DC[s]`` in BFP
+   A group is slots ``4q`` to ``4q + 3``. At cell (range ``r``, Doppler bin
+   ``d``) the four blocks of group ``q`` form one 128-byte unit at byte offset
+   ``(r * 128 + d) * 384 + q * 128``, and beat ``j`` of the unit is the block
+   of slot ``4q + j``. A snapshot is the 384 contiguous bytes at
+   ``(r * 128 + d) * 384``, and block ``t`` of it is slot ``t``. Doppler bins
+   are in FFT order as in the 16-bit format. Units are written for ``r`` <
+   ``N_r``, every ``d`` and ``q`` < ``ceil(N_tx / 4)``. Blocks of slots at or
+   past ``N_tx`` inside a written group are written as zero blocks.
+
+Reads and format errors
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Only blocks that the frame wrote are read. Every other block is taken as zero
+without a read.
+
+.. list-table:: BFP transfers
+   :header-rows: 1
+
+   * - Transfer
+     - Beats
+     - Bursts
+   * - range-cube unit write
+     - 4
+     - 1
+   * - tile read, pair ``p`` < ``ceil(N_tx / 2)``
+     - ``4 N_l``
+     - ``ceil(N_l / 32)``, each inside one 4 KB page
+   * - Doppler-cube unit write, group ``q`` < ``ceil(N_tx / 4)``
+     - 4
+     - 1
+   * - snapshot read
+     - ``4 ceil(N_tx / 4)`` (4, 8 or 12)
+     - 1, or 2 when it crosses a 4 KB boundary
+
+The exponent of every block read is checked, except in a beat answered with an
+error. A tile read with a block whose exponent is above 9 is a tile read error:
+every sample of both slots of that tile is used as zero, ``ERR_STATUS.TILE_READ``
+is set and the summary's tile read error flag is set, as for an error response.
+A snapshot read with such a block is a snapshot read error: the record is
+flagged and its angles are zero, ``ERR_STATUS.SNAP_READ`` is set and
+``CNT_SNAP_ERRORS`` counts it. In both cases ``ERR_STATUS.FORMAT`` is set and
+``CNT_FORMAT_ERRORS`` counts the transfer once, however many of its blocks
+were bad. A snapshot format error also sets record flag 6, and any format
+error of the frame sets summary flag 8.
+
+For a full-size frame (``N_tx`` = 12, ``N_l`` = 128, ``N_r`` = 256) the BFP
+format halves every cube transfer:
+
+.. list-table:: Cube traffic of a full-size frame, in 32-byte beats
+   :header-rows: 1
+
+   * - Transfer
+     - 16-bit
+     - BFP
+   * - range-cube writes
+     - 786,432
+     - 393,216
+   * - tile reads
+     - 786,432
+     - 393,216
+   * - Doppler-cube writes
+     - 786,432
+     - 393,216
+   * - snapshot reads, per detection
+     - 24
+     - 12
 
 Descriptor ring
 ---------------
@@ -504,7 +636,7 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
      - number of targets, 1 or 2
    * - 63:56
      - flags
-     - bit 0 edge, 1 snapshot read error, 2 two-target hypothesis requested, 3 request not made because of the cap, 4 FFT saturation in the frame, 5 tile read error in the frame
+     - bit 0 edge, 1 snapshot read error, 2 two-target hypothesis requested, 3 request not made because of the cap, 4 FFT saturation in the frame, 5 tile read error in the frame, 6 snapshot format error
    * - 71:64
      - az_index
      - steering index of the target, or of the first target of a pair
@@ -530,8 +662,8 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
      - noise
      - CFAR noise estimate in the NCI map format
 
-For a record whose snapshot read failed, the count is 1, the read error flag is
-set, and az_index, az_frac, az_index2, el_beam, el_frac and beam_snr are zero.
+For a record whose snapshot read failed, or whose BFP snapshot had a format
+error, the count is 1, the read error flag is set, and az_index, az_frac, az_index2, el_beam, el_frac and beam_snr are zero.
 The edge flag is set when a single target's argmax is steering index 0 or 255.
 Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
 
@@ -565,9 +697,9 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
    * - 108:96
      - requests
      - two-target requests made
-   * - 119:112
+   * - 120:112
      - flags
-     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error
+     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read
    * - 143:128
      - range_sat
      - range FFT saturation events of the frame, saturating count
@@ -630,6 +762,8 @@ Errors
      - the record is flagged and its angles are zero, ``ERR_STATUS.SNAP_READ``, ``CNT_SNAP_ERRORS``, the frame completes
    * - read error on a tile
      - that tile's samples are used as zero, the frame's summary is flagged, ``ERR_STATUS.TILE_READ``
+   * - BFP block with an exponent above 9 in a tile or snapshot read
+     - handled as a read error of that transfer, and also ``ERR_STATUS.FORMAT``, ``CNT_FORMAT_ERRORS``, summary flag 8, and record flag 6 for a snapshot (see `Cube format`_)
    * - write error on a cube
      - ``ERR_STATUS.CUBE_WRITE``, the summary is flagged
    * - write error on a ring entry
@@ -690,8 +824,8 @@ decided in the first cycle after the reset (see `Resets`_).
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D520100
-     - bits 31:16 block identifier 0x4D52, 15:8 major version 1, 7:0 minor version 0
+     - 0x4D520101
+     - bits 31:16 block identifier 0x4D52, 15:8 major version 1, 7:0 minor version 1
    * - 0x004
      - ``CTRL``
      - RW
@@ -716,7 +850,7 @@ decided in the first cycle after the reset (see `Resets`_).
      - ``ERR_STATUS``
      - W1C
      - 0
-     - bit 0 LINE, 1 TILE_READ, 2 CUBE_WRITE, 3 RING_WRITE, 4 SNAP_READ, 5 OWNER, 6 RANGE_SAT, 7 DOPPLER_SAT, 8 LIST_OVERFLOW
+     - bit 0 LINE, 1 TILE_READ, 2 CUBE_WRITE, 3 RING_WRITE, 4 SNAP_READ, 5 OWNER, 6 RANGE_SAT, 7 DOPPLER_SAT, 8 LIST_OVERFLOW, 9 FORMAT
    * - 0x018
      - ``FRAME_NEXT``
      - RO
@@ -834,6 +968,10 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - ``CLIP_FLAGS``
      - W1C
      - bit ``x`` set when receiver ``x`` clipped
+   * - 0x0B0
+     - ``CNT_FORMAT_ERRORS``
+     - RO
+     - tile and snapshot reads with a BFP block whose exponent is above 9
 
 .. list-table:: Pending configuration (writes refused while ``STATUS.ARMED`` is 1)
    :header-rows: 1
@@ -923,6 +1061,10 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - ``DC_BASE1_LO``, ``_HI``
      - 0
      - as above
+   * - 0x160
+     - ``CUBE_FORMAT``
+     - 0
+     - bit 0 BFP, 1 for the block-floating-point format of both cubes
 
 An access to any other address gets PSLVERR. A write to a read-only register
 gets PSLVERR and has no effect.

@@ -254,3 +254,21 @@ last pass, about 1,900 cycles per frame.
      - 1,024.0
 
 You can measure both with ``make doppler-rate``.
+
+BFP format
+~~~~~~~~~~
+
+In the BFP format a pass takes range block ``b`` and the slot group ``q``,
+that is the tiles of pairs ``2q`` and ``2q + 1``. Each block of a tile is
+decoded as given in the block floating point section into the 16-bit samples
+``x[l]``, and everything from the window to the NCI power is the 16-bit
+arithmetic above. Loops ``N_l`` and above are zero, a tile of a pair at or
+past ``ceil(N_tx / 2)`` is not read and is zero, and transforms of slots at or
+past ``N_tx`` are not run. A pass of four slots makes 128 transforms in 4,096
+cycles, so the rate of 1,024 cycles per 4,096 samples is that of the 16-bit
+format. The outputs ``y`` of the 16 receivers of slot ``t`` at cell
+(``r``, ``d``) are encoded into one block, and the four blocks of group ``q``
+are written as one unit, with zero blocks for slots at or past ``N_tx``. A
+tile read error or a format error in a tile makes every sample of that tile
+zero (both of its slots).
+

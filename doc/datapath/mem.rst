@@ -38,6 +38,34 @@ sees at its port. The layouts and the AXI port itself are specified in
      - 1
      - 1
 
+In the BFP format the engine takes the layout, the tile length and the
+snapshot length from the context of the request's ``slot`` (``CUBE_FORMAT``,
+``N_LOOP`` and ``N_TX``), and the fields mean:
+
+.. list-table:: Clients in the BFP format
+   :header-rows: 1
+
+   * - Client port
+     - Request fields
+     - Beats
+     - Bursts
+   * - ``rc_wr``
+     - ``slot``, ``block``, ``tx`` (the slot pair ``p``), ``loop``
+     - 4
+     - 1
+   * - ``tile_rd``
+     - ``slot``, ``block``, ``tx`` (the slot pair ``p``)
+     - ``4 N_l``
+     - ``ceil(N_l / 32)``, of up to 128 beats, each inside one 4 KB page
+   * - ``dc_wr``
+     - ``slot``, ``range``, ``doppler``, ``group`` (the group ``q`` of four slots)
+     - 4
+     - 1
+   * - ``snap_rd``
+     - ``slot``, ``range``, ``doppler``
+     - ``4 ceil(N_tx / 4)``
+     - 1, or 2 when the snapshot crosses a 4 KB boundary
+
 Every request also carries ``tag``, which comes back unchanged with each read
 beat (``data_tag``) or with the write response (``rsp_tag``). The ring entry
 address uses ``entry`` modulo ``2^RING_SIZE``.

@@ -126,6 +126,13 @@ The range cube holds ``X[k]`` of receiver ``x``, slot ``t`` and loop ``l`` at th
 place that the memory layout section of the interface specification gives for
 bin ``k``. Bins ``N_r`` to 255 are dropped.
 
+In the BFP format the 16 receivers of kept bin ``k`` of one chirp (slot ``t``,
+loop ``l``) are encoded into one block, as the block floating point section
+gives, from the same cube samples ``X[k]``. The unit of block ``k >> 1`` and
+pair ``t >> 1`` at loop ``l`` is written once both slots of the pair have
+passed, or, for the last slot when ``N_tx`` is odd, with zero blocks for slot
+``N_tx``.
+
 Saturation events
 ~~~~~~~~~~~~~~~~~
 

@@ -17,6 +17,11 @@ The snapshot of detection (``r``, ``d``) holds the 192 channels of that cell.
 Channel ``v`` is the 32-bit word at bytes ``4v`` to ``4v + 3``, with ``x_I`` in
 bits 15:0 and ``x_Q`` in bits 31:16, each signed.
 
+In the BFP format the snapshot is the 384 bytes at the cell, of which the
+first ``ceil(N_tx / 4)`` groups of 128 bytes are read. Block ``t`` is decoded
+into channels ``16 t`` to ``16 t + 15`` as the block floating point section
+gives, and the channels of groups that were not read are zero.
+
 Calibrated element
 ~~~~~~~~~~~~~~~~~~
 
@@ -47,11 +52,14 @@ elevation subarray, as table 3 lists them.
 Read errors
 ~~~~~~~~~~~
 
-When any beat of a snapshot read returns an error, every one of the 72 elements
+When any beat of a snapshot read returns an error, or, in the BFP format, a
+beat without an error holds a block whose exponent is above 9, every one of the 72 elements
 of that detection is (0, 0) and carries ``read_error`` = 1. The detection still
 produces its elements, its meta entry and a beamformer result, so the stage
 completes as usual. One ``snap_read_error`` event is raised per failed
-snapshot, whatever the number of failed beats.
+snapshot, whatever the number of failed beats. A snapshot with a format
+error also raises one ``snap_format_error`` event and sets ``format_error`` in
+its meta entry.
 
 Streams
 ~~~~~~~

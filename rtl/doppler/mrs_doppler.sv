@@ -392,5 +392,7 @@ module mrs_doppler
   assign evt.tile_read_error_slot  = frame_slot;
   assign evt.dc_write_error        = write_error;
   assign evt.dc_write_error_slot   = frame_slot;
+  assign evt.tile_format_error      = 1'b0;
+  assign evt.tile_format_error_slot = frame_slot;
 
 endmodule

@@ -28,12 +28,15 @@ interface mrs_evt_if;
   logic            tile_read_error_slot;
   logic            dc_write_error;
   logic            dc_write_error_slot;
+  logic            tile_format_error;
+  logic            tile_format_error_slot;
 
   // CFAR
   logic            list_overflow;
 
   // Snapshot fetch
   logic            snap_read_error;
+  logic            snap_format_error;
 
   // Point-cloud writer
   logic            ring_write_error;
@@ -64,10 +67,15 @@ interface mrs_evt_if;
       output tile_read_error,
       output tile_read_error_slot,
       output dc_write_error,
-      output dc_write_error_slot
+      output dc_write_error_slot,
+      output tile_format_error,
+      output tile_format_error_slot
   );
   modport cfar(output list_overflow);
-  modport snap(output snap_read_error);
+  modport snap(
+      output snap_read_error,
+      output snap_format_error
+  );
   modport pcw(
       output ring_write_error,
       output ring_full,
@@ -94,8 +102,11 @@ interface mrs_evt_if;
       input tile_read_error_slot,
       input dc_write_error,
       input dc_write_error_slot,
+      input tile_format_error,
+      input tile_format_error_slot,
       input list_overflow,
       input snap_read_error,
+      input snap_format_error,
       input ring_write_error,
       input ring_full,
       input records_irq,

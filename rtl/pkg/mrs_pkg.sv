@@ -116,6 +116,7 @@ package mrs_pkg;
 
   // Frame configuration, one copy each for pending, active and the two slot contexts
   typedef struct packed {
+    logic                     cube_bfp;
     logic [3:0]               n_tx;
     logic [7:0]               n_loop;
     logic [8:0]               n_samp;
@@ -146,6 +147,7 @@ package mrs_pkg;
 
   // Per-frame status, cleared at the frame's start and read by the writer for the summary
   typedef struct packed {
+    logic        format_error;
     logic        aborted;
     logic        tile_read_error;
     logic        cube_write_error;
@@ -180,6 +182,44 @@ package mrs_pkg;
     logic [15:0]          entry;
     logic [3:0]           tag;
   } mrs_mreq_t;
+
+  // Block-floating-point cube format: 16 receivers of one slot at one cell in one beat
+  localparam int unsigned BFP_MANT_W = 7;
+  localparam int unsigned BFP_EXP_W = 4;
+  localparam int unsigned BFP_FRAC_W = 3;
+  localparam int unsigned BFP_EXP_MAX = 9;
+  localparam int unsigned BFP_RESERVED_W = 25;
+  localparam int unsigned BFP_RECIP_W = 22;
+  localparam int unsigned BFP_RECIP_SHIFT = 24;
+  localparam int unsigned BFP_PAIRS_MAX = N_TX_MAX / 2;
+  localparam int unsigned BFP_GROUP_SLOTS = 4;
+  localparam int unsigned BFP_GROUPS_MAX = N_TX_MAX / BFP_GROUP_SLOTS;
+  localparam int unsigned BFP_SNAP_BYTES = N_TX_MAX * AXI_BEAT_BYTES;
+  localparam int unsigned BFP_UNITS_PER_PAGE = 4096 / RC_UNIT_BYTES;
+
+  typedef struct packed {
+    logic signed [BFP_MANT_W-1:0] q;
+    logic signed [BFP_MANT_W-1:0] i;
+  } mrs_bfp_mant_t;
+
+  typedef struct packed {
+    mrs_bfp_mant_t [N_RX-1:0]  mant;
+    logic [BFP_RESERVED_W-1:0] reserved;
+    logic [BFP_FRAC_W-1:0]     frac;
+    logic [BFP_EXP_W-1:0]      exp;
+  } mrs_bfp_block_t;
+
+  // Reciprocals ceil(2^24 / (8 + f)) of the encoder's divide
+  localparam logic [BFP_RECIP_W-1:0] BFP_RECIP[8] = '{
+      22'd2097152,
+      22'd1864136,
+      22'd1677722,
+      22'd1525202,
+      22'd1398102,
+      22'd1290556,
+      22'd1198373,
+      22'd1118482
+  };
 
   localparam int unsigned RC_UNIT_BEATS = RC_UNIT_BYTES / AXI_BEAT_BYTES;
   localparam int unsigned TILE_BEATS = RC_TILE_BYTES / AXI_BEAT_BYTES;
@@ -216,6 +256,7 @@ package mrs_pkg;
   typedef struct packed {
     logic                 is_end;
     mrs_det_t             det;
+    logic                 format_error;
     logic                 read_error;
     logic [DET_CNT_W-1:0] total;
     logic [DET_CNT_W-1:0] drops;
@@ -284,6 +325,7 @@ package mrs_pkg;
   localparam int unsigned RF_CAPPED = 3;
   localparam int unsigned RF_OVERFLOW = 4;
   localparam int unsigned RF_TILE_ERROR = 5;
+  localparam int unsigned RF_FORMAT_ERROR = 6;
 
   typedef struct packed {
     logic [95:0]              reserved;
@@ -326,7 +368,8 @@ package mrs_pkg;
     logic [15:0]          read_errors;
     logic [15:0]          doppler_overflow_count;
     logic [15:0]          range_overflow_count;
-    logic [7:0]           reserved_flags;
+    logic [6:0]           reserved_flags;
+    logic                 format_error;
     logic [7:0]           flags;
     logic [2:0]           reserved_req;
     logic [SEQ_W-1:0]     requests;
@@ -359,6 +402,7 @@ package mrs_pkg;
   localparam int unsigned ERR_RANGE_OVERFLOW = 6;
   localparam int unsigned ERR_DOPPLER_OVERFLOW = 7;
   localparam int unsigned ERR_LIST_OVERFLOW = 8;
-  localparam int unsigned ERR_W = 9;
+  localparam int unsigned ERR_FORMAT = 9;
+  localparam int unsigned ERR_W = 10;
 
 endpackage

@@ -245,6 +245,7 @@ module mrs_snap
   end
 
   assign evt.snap_read_error = read_error_event_q;
+  assign evt.snap_format_error = 1'b0;
 
   // Issue one element per cycle from the oldest landed slot
   assign head_landed = slot_landed_q[read_ptr_q];
