@@ -28,6 +28,8 @@ module mrs_range_fft
     logic [TX_W-1:0]   tx;
     logic [LOOP_W-1:0] loop;
     logic [8:0]        n_range;
+    logic [TX_W-1:0]   n_tx;
+    logic              bfp;
   } block_t;
 
   // Input queue
@@ -169,6 +171,8 @@ module mrs_range_fft
       blocks[in_cnt_next[CNT_W-1:SAMP_IDX_W]].tx      <= head.tx;
       blocks[in_cnt_next[CNT_W-1:SAMP_IDX_W]].loop    <= head.loop;
       blocks[in_cnt_next[CNT_W-1:SAMP_IDX_W]].n_range <= cfg.ctx[head.slot].n_range;
+      blocks[in_cnt_next[CNT_W-1:SAMP_IDX_W]].n_tx    <= cfg.ctx[head.slot].n_tx;
+      blocks[in_cnt_next[CNT_W-1:SAMP_IDX_W]].bfp     <= cfg.ctx[head.slot].cube_bfp;
     end
   end
 
@@ -248,6 +252,8 @@ module mrs_range_fft
     .out_loop        (out_block.loop),
     .out_slot        (out_block.slot),
     .out_n_range     (out_block.n_range),
+    .out_n_tx        (out_block.n_tx),
+    .out_bfp         (out_block.bfp),
     .out_accept      (out_accept),
     .end_valid       (end_take),
     .end_slot        (head.slot),

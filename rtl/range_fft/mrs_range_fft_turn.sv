@@ -17,6 +17,8 @@ module mrs_range_fft_turn
   input  logic        [    LOOP_W-1:0] out_loop,
   input  logic                         out_slot,
   input  logic        [           8:0] out_n_range,
+  input  logic        [      TX_W-1:0] out_n_tx,
+  input  logic                         out_bfp,
   output logic                         out_accept,
 
   // Frame end, after every line of the frame has left the transform
@@ -57,6 +59,9 @@ module mrs_range_fft_turn
     logic              half;
     logic              slot;
     logic              aborted;
+    logic              bfp;
+    logic              hold;
+    logic              alone;
     logic [TX_W-1:0]   tx;
     logic [LOOP_W-1:0] loop;
     logic [8:0]        n_range;
@@ -91,6 +96,9 @@ module mrs_range_fft_turn
   drain_state_e                           drain_state;
   logic                                   drain_half;
   logic                                   drain_slot;
+  logic                                   drain_bfp;
+  logic                                   drain_hold;
+  logic                                   drain_alone;
   logic         [               TX_W-1:0] drain_tx;
   logic         [             LOOP_W-1:0] drain_loop;
   logic         [            BLOCK_W-1:0] drain_last_block;
@@ -98,9 +106,12 @@ module mrs_range_fft_turn
   logic         [               RX_W-1:0] drain_rx;
   logic                                   unit_start;
   logic                                   beat_start;
+  logic                                   word_go;
   logic                                   read_go;
   logic                                   read_last;
   logic                                   read_q;
+  logic                                   read_bfp_q;
+  logic         [            BLOCK_W-1:0] read_block_q;
   logic                                   read_last_rx_q;
   logic         [         BEAT_IDX_W-1:0] read_part_q;
   logic         [        BANK_ADDR_W-1:0] bank_raddr;
@@ -110,8 +121,23 @@ module mrs_range_fft_turn
   logic         [         DATA_CNT_W-1:0] beats_reserved;
   logic                                   beat_push;
 
+  // BFP packer
+  logic                                   pack_issue;
+  logic                                   pack_room;
+  logic                                   pack_busy;
+  logic                                   pack_beat_push;
+  logic         [         AXI_DATA_W-1:0] pack_beat_data;
+  logic                                   pack_beat_last;
+  logic                                   pack_unit_push;
+  mrs_mreq_t                              pack_req;
+  logic                                   beat_room;
+
   // Request, data and order queues
+  mrs_mreq_t                              word_req;
   mrs_mreq_t                              req_in;
+  logic                                   word_unit;
+  logic                                   unit_push;
+  logic                                   unit_slot;
   logic                                   req_in_ready;
   logic         [$clog2(REQ_DEPTH+1)-1:0] req_count;
   logic                                   data_in_ready;
@@ -154,6 +180,9 @@ module mrs_range_fft_turn
     job_in.tx      = out_tx;
     job_in.loop    = out_loop;
     job_in.n_range = out_n_range;
+    job_in.bfp     = out_bfp;
+    job_in.alone   = !out_tx[0] && ((out_tx + 1'b1) == out_n_tx);
+    job_in.hold    = !out_tx[0] && !job_in.alone;
     job_in.kind    = JOB_CHIRP;
     if (!chirp_push) begin
       job_in.kind    = JOB_END;
@@ -208,12 +237,17 @@ module mrs_range_fft_turn
   // for the beat in the data queue
   assign beat_start = (drain_rx[BEAT_IDX_W-1:0] == '0);
   assign unit_start = beat_start && (drain_rx == '0);
-  assign read_go    = (drain_state == DRAIN_UNITS)
-                   && (!beat_start || ((DATA_CNT_W'(data_count) + beats_reserved) < DATA_CNT_W'(DATA_DEPTH)))
-                   && (!unit_start || (req_in_ready && order_in_ready));
+  assign beat_room = (DATA_CNT_W'(data_count) + beats_reserved) < DATA_CNT_W'(DATA_DEPTH);
+  assign word_go = (!beat_start || beat_room) && (!unit_start || (req_in_ready && order_in_ready));
+  assign read_go = (drain_state == DRAIN_UNITS) && (drain_bfp ? pack_room : word_go);
   assign read_last = (drain_rx == RX_W'(N_RX - 1)) && (drain_block == drain_last_block);
   assign bank_raddr = {drain_half, drain_rx, drain_block};
-  assign job_pop = (drain_state == DRAIN_IDLE) && job_valid;
+
+  // Start a 16-bit chirp or a frame end only once the packer is empty, so
+  // that beats and requests stay in chirp order and a frame is not finished
+  // before its last units are issued
+  assign job_pop = (drain_state == DRAIN_IDLE) && job_valid
+                && (((job.kind == JOB_CHIRP) && job.bfp) || !pack_busy);
 
   // Walk the kept bin pairs of a chirp, receivers innermost
   always_ff @(posedge clk) begin
@@ -226,7 +260,7 @@ module mrs_range_fft_turn
         DRAIN_IDLE: begin
           drain_rx    <= '0;
           drain_block <= '0;
-          if (job_valid && (job.kind == JOB_CHIRP)) begin
+          if (job_pop && (job.kind == JOB_CHIRP)) begin
             drain_state <= DRAIN_UNITS;
           end
         end
@@ -250,6 +284,9 @@ module mrs_range_fft_turn
     if (job_pop) begin
       drain_half       <= job.half;
       drain_slot       <= job.slot;
+      drain_bfp        <= job.bfp;
+      drain_hold       <= job.hold;
+      drain_alone      <= job.alone;
       drain_tx         <= job.tx;
       drain_loop       <= job.loop;
       drain_last_block <= BLOCK_W'(job.n_range[8:1] - 1'b1);
@@ -284,14 +321,16 @@ module mrs_range_fft_turn
     if (read_go) begin
       read_part_q    <= drain_rx[BEAT_IDX_W-1:0];
       read_last_rx_q <= (drain_rx == RX_W'(N_RX - 1));
+      read_bfp_q     <= drain_bfp;
+      read_block_q   <= drain_block;
     end
   end
 
   assign beat_next = {bank_rdata[1], bank_rdata[0], beat_q};
-  assign beat_push = read_q && (read_part_q == '1);
+  assign beat_push = read_q && !read_bfp_q && (read_part_q == '1);
 
   always_ff @(posedge clk) begin
-    if (read_q) begin
+    if (read_q && !read_bfp_q) begin
       beat_q <= beat_next[AXI_DATA_W-1:PAIR_W];
     end
   end
@@ -300,9 +339,40 @@ module mrs_range_fft_turn
     if (!rst_n) begin
       beats_reserved <= '0;
     end else begin
-      beats_reserved <= beats_reserved + DATA_CNT_W'(read_go && beat_start) - DATA_CNT_W'(beat_push);
+      beats_reserved <= beats_reserved + DATA_CNT_W'(read_go && beat_start && !drain_bfp)
+                      - DATA_CNT_W'(beat_push);
     end
   end
+
+  // Encode BFP chirps and pair their blocks into units. The drain fields
+  // change only at a job pop, after the last data of the previous job has
+  // left the read register.
+  assign pack_issue = read_go && drain_bfp;
+
+  mrs_range_fft_pack u_pack (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .issue      (pack_issue),
+    .issue_first(drain_rx == '0),
+    .issue_room (pack_room),
+    .busy       (pack_busy),
+    .in_valid   (read_q && read_bfp_q),
+    .in_even    (mrs_cplx16_t'(bank_rdata[0])),
+    .in_odd     (mrs_cplx16_t'(bank_rdata[1])),
+    .in_slot    (drain_slot),
+    .in_block   (read_block_q),
+    .in_pair    (drain_tx >> 1),
+    .in_loop    (drain_loop),
+    .in_hold    (drain_hold),
+    .in_alone   (drain_alone),
+    .beat_room  (beat_room),
+    .unit_room  (req_in_ready && order_in_ready),
+    .beat_push  (pack_beat_push),
+    .beat_data  (pack_beat_data),
+    .beat_last  (pack_beat_last),
+    .unit_push  (pack_unit_push),
+    .unit_req   (pack_req)
+  );
 
   mrs_fifo #(
     .WIDTH(AXI_DATA_W + 1),
@@ -310,9 +380,9 @@ module mrs_range_fft_turn
   ) u_data_fifo (
     .clk      (clk),
     .rst_n    (rst_n),
-    .in_valid (beat_push),
+    .in_valid (beat_push || pack_beat_push),
     .in_ready (data_in_ready),
-    .in_data  ({read_last_rx_q, beat_next}),
+    .in_data  (pack_beat_push ? {pack_beat_last, pack_beat_data} : {read_last_rx_q, beat_next}),
     .out_valid(rc_wr.data_valid),
     .out_ready(rc_wr.data_ready),
     .out_data (data_out),
@@ -322,14 +392,19 @@ module mrs_range_fft_turn
   assign rc_wr.data      = data_out[AXI_DATA_W-1:0];
   assign rc_wr.data_last = data_out[AXI_DATA_W];
 
-  // One request per unit
+  // One request per unit, from the drain or the packer
   always_comb begin
-    req_in       = '0;
-    req_in.slot  = drain_slot;
-    req_in.block = drain_block;
-    req_in.tx    = drain_tx;
-    req_in.loop  = drain_loop;
+    word_req       = '0;
+    word_req.slot  = drain_slot;
+    word_req.block = drain_block;
+    word_req.tx    = drain_tx;
+    word_req.loop  = drain_loop;
   end
+
+  assign word_unit = read_go && unit_start && !drain_bfp;
+  assign unit_push = word_unit || pack_unit_push;
+  assign req_in    = pack_unit_push ? pack_req : word_req;
+  assign unit_slot = req_in.slot;
 
   mrs_fifo #(
     .WIDTH($bits(mrs_mreq_t)),
@@ -337,7 +412,7 @@ module mrs_range_fft_turn
   ) u_req_fifo (
     .clk      (clk),
     .rst_n    (rst_n),
-    .in_valid (read_go && unit_start),
+    .in_valid (unit_push),
     .in_ready (req_in_ready),
     .in_data  (req_in),
     .out_valid(rc_wr.req_valid),
@@ -355,9 +430,9 @@ module mrs_range_fft_turn
   ) u_order_fifo (
     .clk      (clk),
     .rst_n    (rst_n),
-    .in_valid (read_go && unit_start),
+    .in_valid (unit_push),
     .in_ready (order_in_ready),
-    .in_data  (drain_slot),
+    .in_data  (unit_slot),
     .out_valid(order_valid),
     .out_ready(rc_wr.rsp_valid),
     .out_data (order_slot),
@@ -371,7 +446,7 @@ module mrs_range_fft_turn
     end else begin
       for (int s = 0; s < 2; s++) begin
         outstanding[s] <= outstanding[s]
-                        + ORDER_CNT_W'(read_go && unit_start && (drain_slot == 1'(s)))
+                        + ORDER_CNT_W'(unit_push && (unit_slot == 1'(s)))
                         - ORDER_CNT_W'(response && (order_slot == 1'(s)));
       end
     end

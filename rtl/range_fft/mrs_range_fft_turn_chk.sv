@@ -24,7 +24,16 @@ module mrs_range_fft_turn_chk
   input logic            done,
   input logic      [5:0] outstanding0,
   input logic      [5:0] outstanding1,
-  input logic            done_slot
+  input logic            done_slot,
+  input logic            job_pop,
+  input logic            job_chirp,
+  input logic            job_bfp,
+  input logic            pack_busy,
+  input logic            pack_beat_push,
+  input logic            word_unit,
+  input logic            pack_unit_push,
+  input logic      [2:0] data_count,
+  input logic      [2:0] beats_reserved
 );
 
   logic [1:0] beat_index;
@@ -52,6 +61,20 @@ module mrs_range_fft_turn_chk
   a_last_fourth :
   assert property (@(posedge clk) disable iff (!rst_n)
     data_valid |-> (data_last == (beat_index == 2'd3)));
+
+  // The drain and the packer never fill the queues in the same cycle, and a
+  // 16-bit chirp or a frame end starts only behind an empty packer
+  a_one_beat_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(beat_push && pack_beat_push));
+  a_one_unit_source :
+  assert property (@(posedge clk) disable iff (!rst_n) !(word_unit && pack_unit_push));
+  a_pack_drained :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    job_pop && !(job_chirp && job_bfp) |-> !pack_busy);
+  a_reserved_room :
+  assert property (@(posedge clk) disable iff (!rst_n) ({1'b0, data_count} + {1'b0, beats_reserved}) <= 4'd4);
+  a_pack_beat_room :
+  assert property (@(posedge clk) disable iff (!rst_n) pack_beat_push |-> data_in_ready);
 
   // Requests hold until taken and carry only their own fields
   a_req_held :

@@ -2,6 +2,7 @@
 """Range FFT unit test: stimulus generation and result checking."""
 
 import argparse
+import ctypes
 import json
 import sys
 
@@ -10,6 +11,37 @@ import numpy as np
 import range_fft_model as model
 
 N_RX = 16
+BLOCK_WORDS = 8
+UNIT_BEATS = 4
+
+
+class BfpModel:
+    """Block encoder and decoder of the reference model, through ctypes."""
+
+    def __init__(self, path):
+        self.lib = ctypes.CDLL(path)
+        self.lib.mrs_bfp_encode.argtypes = [ctypes.POINTER(ctypes.c_int16), ctypes.POINTER(ctypes.c_int16),
+                                            ctypes.POINTER(ctypes.c_uint32)]
+        self.lib.mrs_bfp_encode.restype = None
+        self.lib.mrs_bfp_decode.argtypes = [ctypes.POINTER(ctypes.c_uint32), ctypes.POINTER(ctypes.c_int16),
+                                            ctypes.POINTER(ctypes.c_int16)]
+        self.lib.mrs_bfp_decode.restype = ctypes.c_int
+
+    def encode(self, re, im):
+        """Return the block of 16 receivers as one 256-bit integer."""
+        i = (ctypes.c_int16 * N_RX)(*[int(v) for v in re])
+        q = (ctypes.c_int16 * N_RX)(*[int(v) for v in im])
+        words = (ctypes.c_uint32 * BLOCK_WORDS)()
+        self.lib.mrs_bfp_encode(i, q, words)
+        return sum(int(w) << (32 * k) for k, w in enumerate(words))
+
+    def decode(self, block):
+        """Return the decoded I and Q of a block and its format-error flag."""
+        words = (ctypes.c_uint32 * BLOCK_WORDS)(*[(block >> (32 * k)) & 0xFFFFFFFF for k in range(BLOCK_WORDS)])
+        i = (ctypes.c_int16 * N_RX)()
+        q = (ctypes.c_int16 * N_RX)()
+        error = self.lib.mrs_bfp_decode(words, i, q)
+        return np.array(i[:], dtype=int), np.array(q[:], dtype=int), error
 
 
 def hann_window():
@@ -72,7 +104,7 @@ def sweep_frames(sweep):
     frames = []
     for k in range(sweep.get("count", 256)):
         frames.append(dict(n_samp=2 + 2 * (k % 128), n_range=2 + 2 * ((37 * k + 5) % 128),
-                           shift=(173 * k) % 256, n_tx=1, n_loop=1, window_set=k % 2,
+                           shift=(173 * k) % 256, n_tx=1, n_loop=1, window_set=k % 2, bfp=sweep.get("bfp", 0),
                            kinds=sweep.get("kinds", ["noise"]), levels=sweep.get("levels", [3000])))
     return frames
 
@@ -109,7 +141,9 @@ def generate(cases, path):
             n_samp = frame["n_samp"]
             n_range = frame["n_range"]
             shift = frame["shift"]
-            stim.add(f"C {slot} {n_samp} {n_range} {shift} {frame.get('window_set', window_set)}")
+            bfp = frame.get("bfp", scenario.get("bfp", 0))
+            stim.add(f"C {slot} {n_samp} {n_range} {shift} {frame.get('window_set', window_set)}"
+                     f" {frame['n_tx']} {bfp}")
             lines = frame["n_tx"] * frame["n_loop"] * N_RX
             sent = frame.get("lines", lines)
             reset_at = frame.get("reset_at")
@@ -156,9 +190,9 @@ def parse_stimulus(path):
             tables[table_set][index] = value
             pos += 3
         elif kind == "C":
-            slot, n_samp, n_range, shift, table_set = (int(t) for t in tokens[pos : pos + 5])
-            pos += 5
-            config[slot] = dict(n_samp=n_samp, n_range=n_range, shift=shift,
+            slot, n_samp, n_range, shift, table_set, n_tx, bfp = (int(t) for t in tokens[pos : pos + 7])
+            pos += 7
+            config[slot] = dict(n_samp=n_samp, n_range=n_range, shift=shift, n_tx=n_tx, bfp=bfp,
                                 window=tables[table_set].copy())
             open_frame[slot] = dict(slot=slot, lines=[], aborted=None, **config[slot])
             segments[-1].append(open_frame[slot])
@@ -224,7 +258,13 @@ def unit_samples(unit):
 
 
 class Checker:
-    def __init__(self):
+    def __init__(self, bfp):
+        self.bfp = bfp
+        self.bfp_blocks = 0
+        self.bfp_zero_blocks = 0
+        self.bfp_scales = set()
+        self.bfp_signal = 0.0
+        self.bfp_error = 0.0
         self.failures = 0
         self.max_error = 0.0
         self.max_ratio = 0.0
@@ -258,9 +298,13 @@ class Checker:
                     self.sat_lines += 1
                 else:
                     self.compare_reference(frame, line, x_re, x_im)
+            held = None
             for start in range(0, len(results) - N_RX + 1, N_RX):
                 chirp = results[start : start + N_RX]
                 first = chirp[0][0]
+                if frame["bfp"]:
+                    held = self.bfp_chirp(frame, chirp, held, units)
+                    continue
                 for b in range(frame["n_range"] // 2):
                     samples = {}
                     for x, (line, x_re, x_im) in enumerate(chirp):
@@ -271,6 +315,44 @@ class Checker:
             if frame["aborted"] is not None:
                 done.append((frame["slot"], frame["aborted"]))
         return units, overflow, done
+
+    def encode_chirp(self, frame, chirp):
+        """Encode every kept bin of a chirp with the reference model."""
+        blocks = []
+        for k in range(frame["n_range"]):
+            re = [int(x_re[k]) for _, x_re, _ in chirp]
+            im = [int(x_im[k]) for _, _, x_im in chirp]
+            block = self.bfp.encode(re, im)
+            blocks.append(block)
+            self.bfp_blocks += 1
+            self.bfp_zero_blocks += block == 0
+            self.bfp_scales.add(block & 0x7F)
+            d_re, d_im, error = self.bfp.decode(block)
+            if error:
+                self.fail(f"model encoder gave a block with exponent {block & 0xF}")
+            self.bfp_signal += float(np.sum(np.square(re)) + np.sum(np.square(im)))
+            self.bfp_error += float(np.sum(np.square(d_re - re)) + np.sum(np.square(d_im - im)))
+        return blocks
+
+    def bfp_chirp(self, frame, chirp, held, units):
+        """Add the units that one BFP chirp writes; return the first slot of its pair."""
+        first = chirp[0][0]
+        tx, loop = first["tx"], first["loop"]
+        blocks = self.encode_chirp(frame, chirp)
+        pairs = []
+        if tx % 2 == 0:
+            if tx + 1 < frame["n_tx"]:
+                return (tx, loop, blocks)
+            pairs = [(blocks[2 * b], blocks[2 * b + 1], 0, 0) for b in range(frame["n_range"] // 2)]
+        elif held is None or held[:2] != (tx - 1, loop):
+            self.fail(f"stimulus: slot {tx} loop {loop} without the first slot of its pair")
+        else:
+            early = held[2]
+            pairs = [(early[2 * b], early[2 * b + 1], blocks[2 * b], blocks[2 * b + 1])
+                     for b in range(frame["n_range"] // 2)]
+        for b, beats in enumerate(pairs):
+            units.append(dict(slot=frame["slot"], block=b, tx=tx // 2, loop=loop, beats=list(beats)))
+        return None
 
     def compare_reference(self, frame, line, x_re, x_im):
         """Check one unsaturated line against double precision."""
@@ -312,6 +394,12 @@ class Checker:
                 self.fail(f"{label} unit {k}: header {have['slot'], have['block'], have['tx'], have['loop']}"
                           f" expected {want['slot'], want['block'], want['tx'], want['loop']}")
                 continue
+            if "beats" in want:
+                for j, (got_beat, want_beat) in enumerate(zip(have["beats"], want["beats"])):
+                    if got_beat != want_beat:
+                        self.fail(f"{label} unit {k} (BFP) beat {j}: {got_beat:064x} expected {want_beat:064x}")
+                        break
+                continue
             samples = unit_samples(have)
             for key, value in want["samples"].items():
                 if samples[key] != value:
@@ -334,10 +422,16 @@ class Checker:
               f" {len(dump['write_errors'])} write errors, {len(dump['done'])} frames done")
 
 
-def check(stim_path, dump_path):
+def check(stim_path, dump_path, model_path):
     frames = parse_stimulus(stim_path)
     dump, finished = parse_dump(dump_path)
-    checker = Checker()
+    try:
+        bfp = BfpModel(model_path)
+    except (OSError, AttributeError) as error:
+        print(f"FAIL cannot load the block encoder of the reference model from {model_path}: {error}")
+        print("range_fft check: 1 failures")
+        return 1
+    checker = Checker(bfp)
     if not finished:
         checker.fail("simulation did not finish")
     if len(dump) != len(frames):
@@ -347,6 +441,14 @@ def check(stim_path, dump_path):
     run = [frame for segment in frames for frame in segment if frame["lines"]]
     print(f"frames with lines: {len(run)}, taking {len({f['n_samp'] for f in run})} values of N_s,"
           f" {len({f['n_range'] for f in run})} of N_r, {len({f['shift'] for f in run})} of RANGE_SHIFT")
+    bfp_frames = [frame for frame in run if frame["bfp"]]
+    print(f"BFP frames with lines: {len(bfp_frames)}, N_tx {sorted({f['n_tx'] for f in bfp_frames})},"
+          f" {len({f['n_range'] for f in bfp_frames})} values of N_r")
+    if checker.bfp_blocks:
+        exponents = sorted({scale & 0xF for scale in checker.bfp_scales})
+        bfp_sqnr = 10 * np.log10(checker.bfp_signal / max(checker.bfp_error, 1e-30))
+        print(f"BFP blocks {checker.bfp_blocks} ({checker.bfp_zero_blocks} zero), {len(checker.bfp_scales)} of 80 scales,"
+              f" exponents {exponents}, model decode against the 16-bit bins {bfp_sqnr:.2f} dB")
     sqnr = 10 * np.log10(checker.signal_energy / max(checker.error_energy, 1e-30))
     rms = np.sqrt(checker.error_energy / max(checker.bins, 1))
     print(f"lines {checker.lines}, saturated {checker.sat_lines}")
@@ -375,13 +477,14 @@ def main():
     chk = sub.add_parser("check")
     chk.add_argument("stim")
     chk.add_argument("dump")
+    chk.add_argument("model", help="reference model library with the block encoder")
     args = parser.parse_args()
     if args.command == "gen":
         with open(args.cases) as handle:
             generate(json.load(handle), args.stim)
         print(f"stimulus written to {args.stim}")
         return 0
-    return check(args.stim, args.dump)
+    return check(args.stim, args.dump, args.model)
 
 
 if __name__ == "__main__":

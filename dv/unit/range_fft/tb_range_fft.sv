@@ -77,26 +77,39 @@ module tb_range_fft;
     .ready(smp.ready)
   );
 
-  // Input rate over the first frame. The pipeline takes one sample per cycle,
-  // so with a source that never pauses and an engine that is always ready no
-  // sample of the frame may wait, also across the chirp boundaries.
+  // Input rate of the first frame after each idle point. The pipeline takes
+  // one sample per cycle in both cube formats, so with a source that never
+  // pauses and an engine that is always ready no sample of that frame may
+  // wait, also across the chirp boundaries. A frame that follows another
+  // directly waits for the transform to empty at the frame end, so it is
+  // only reported.
   longint unsigned rate_first = 0;
   longint unsigned rate_last = 0;
   longint unsigned rate_samples = 0;
-  bit              rate_done = 1'b0;
+  int unsigned     rate_armed = 0;
+  int unsigned     rate_used = 0;
+  int unsigned     rate_checked = 0;
   mrs_smp_t        rate_item;
 
   assign rate_item = mrs_smp_t'(smp.data);
 
   always @(posedge clk) begin
-    if (rst_n && smp.valid && smp.ready && !rate_done) begin
+    if (!rst_n || in_reset) begin
+      rate_samples <= 0;
+    end else if (smp.valid && smp.ready) begin
       if (rate_item.frame_end) begin
-        rate_done <= 1'b1;
-        $display("input rate: %0d samples of the first frame taken in %0d cycles", rate_samples,
-                 rate_last - rate_first + 1);
-        if ((gap_pct == 0) && (req_pct == 100) && (data_pct == 100)
-            && ((rate_last - rate_first + 1) != rate_samples)) begin
-          fail("first frame not taken at one sample per cycle");
+        rate_samples <= 0;
+        if (rate_samples != 0) begin
+          $display("input rate: slot %0d, %0d samples taken in %0d cycles", rate_item.slot,
+                   rate_samples, rate_last - rate_first + 1);
+          if ((rate_used != rate_armed) && (gap_pct == 0) && (req_pct == 100)
+              && (data_pct == 100)) begin
+            rate_checked <= rate_checked + 1;
+            if ((rate_last - rate_first + 1) != rate_samples) begin
+              fail("frame not taken at one sample per cycle");
+            end
+          end
+          rate_used <= rate_armed;
         end
       end else begin
         if (rate_samples == 0) rate_first <= cycle;
@@ -234,12 +247,14 @@ module tb_range_fft;
         tbl.data = 32'(c);
         @(negedge clk);
       end else if (kind == "C") begin
-        code = $fscanf(fd, "%d %d %d %d %d", a, b, c, d, e);
+        code = $fscanf(fd, "%d %d %d %d %d %d %d", a, b, c, d, e, f, g);
         wait_slot(a[0]);
         cfg.ctx[a[0]].n_samp = 9'(b);
         cfg.ctx[a[0]].n_range = 9'(c);
         cfg.ctx[a[0]].range_shift = 8'(d);
         cfg.ctx[a[0]].table_set = e[0];
+        cfg.ctx[a[0]].n_tx = 4'(f);
+        cfg.ctx[a[0]].cube_bfp = g[0];
         // Unrelated fields get noise so that nothing depends on them
         cfg.ctx[a[0]].recip_ns = 16'($urandom);
         cfg.ctx[a[0]].doppler_shift = 7'($urandom);
@@ -273,6 +288,7 @@ module tb_range_fft;
         ends_sent[a[0]]++;
       end else if (kind == "W") begin
         wait_idle();
+        rate_armed++;
       end else if (kind == "R") begin
         code = $fscanf(fd, "%d", a);
         do_reset(a);
@@ -287,7 +303,8 @@ module tb_range_fft;
     if ((units_open[0] != 0) || (units_open[1] != 0)) fail("units left open");
     $fdisplay(out_fd, "Q");
     $fclose(out_fd);
-    $display("tb_range_fft: %0d cycles, %0d errors", cycle, errors);
+    $display("tb_range_fft: %0d cycles, %0d frames checked for the input rate, %0d errors", cycle,
+             rate_checked, errors);
     if (errors != 0) $fatal(1, "tb_range_fft failed");
     $finish;
   end

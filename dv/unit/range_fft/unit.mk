@@ -10,7 +10,7 @@ RANGE_FFT_FILES := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/range_fft/range_f
 
 .PHONY: test-range_fft
 
-test-range_fft:
+test-range_fft: $(BUILD)/top/libmrs_model.so
 	@echo "== test-range_fft: stimulus"
 	@mkdir -p $(RANGE_FFT_BUILD)
 	$(PYTHON) $(RANGE_FFT_DIR)/range_fft_test.py gen dv/tests/cases/range_fft.json $(RANGE_FFT_BUILD)/stim.txt
@@ -21,4 +21,5 @@ test-range_fft:
 	$(RANGE_FFT_BUILD)/obj/tb_range_fft $(VL_RUN) +stim=$(RANGE_FFT_BUILD)/stim.txt \
 	  +out=$(RANGE_FFT_BUILD)/dump.txt +seed=$(SEED)
 	@echo "== test-range_fft: check"
-	$(PYTHON) $(RANGE_FFT_DIR)/range_fft_test.py check $(RANGE_FFT_BUILD)/stim.txt $(RANGE_FFT_BUILD)/dump.txt
+	$(PYTHON) $(RANGE_FFT_DIR)/range_fft_test.py check $(RANGE_FFT_BUILD)/stim.txt $(RANGE_FFT_BUILD)/dump.txt \
+	  $(BUILD)/top/libmrs_model.so
