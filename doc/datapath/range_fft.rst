@@ -133,6 +133,75 @@ pair ``t >> 1`` at loop ``l`` is written once both slots of the pair have
 passed, or, for the last slot when ``N_tx`` is odd, with zero blocks for slot
 ``N_tx``.
 
+Corner turn
+~~~~~~~~~~~
+
+The kept bins of a chirp (the 16 lines of one slot at one loop) are collected
+in a chirp buffer of two halves, so that one chirp can be written out while the
+next one arrives. A chirp is written once its last line has left the transform,
+range block by range block, and every range block becomes one write of four
+beats on ``rc_wr``.
+
+In the 16-bit format the unit of range block ``b`` holds the chirp's own 32
+samples. In the BFP format the 16 receivers of bins ``2b`` and ``2b + 1`` pass
+through two block encoders, one per bin. The blocks of slot ``2p`` are kept in
+a pair store until the chirp of slot ``2p + 1`` at the same loop has been
+encoded, and the unit is then written from the stored blocks (beats 0 and 1)
+and the new ones (beats 2 and 3). When ``N_tx`` is odd, the chirp of the last
+slot is written at once with zero blocks in beats 2 and 3.
+
+.. list-table:: Range-cube write requests
+   :header-rows: 1
+
+   * - Format
+     - ``block``
+     - ``tx``
+     - ``loop``
+     - Beats
+   * - 16-bit
+     - ``b``
+     - slot ``t``
+     - ``l``
+     - 4
+   * - BFP
+     - ``b``
+     - pair ``p``
+     - ``l``
+     - 4
+
+The format is taken from the context of each line's slot as the line enters
+the transform, so frames of the two formats can follow each other directly.
+A 16-bit chirp and a frame end wait until the encoders have sent every unit of
+the chirps before them, which keeps the writes in chirp order and reports a
+frame done only after its last unit is answered. The drain of a chirp takes
+about ``8 N_r`` cycles against the 4,096 cycles of its 16 lines, so in both
+formats the transform takes one sample per cycle while the memory engine keeps
+up with the writes.
+
+A pair is completed only by the chirp that follows its even slot in the same
+frame. If a frame is aborted after the even slot of a pair, nothing is written
+for that pair, and the next frame overwrites the stored blocks before it reads
+them.
+
+.. list-table:: Corner-turn storage
+   :header-rows: 1
+
+   * - Store
+     - Organization
+     - Bits
+   * - chirp buffer
+     - 2 halves, 16 receivers, 256 bins, 32 bits
+     - 262,144
+   * - pair store
+     - 128 range blocks, 2 blocks of 256 bits
+     - 65,536
+   * - total
+     -
+     - 327,680 (320 kbit)
+
+In ASAP7 the chirp buffer takes 64 register files of 128 x 64 bits, of which
+only 32 bits per word are used, and the pair store takes eight more.
+
 Saturation events
 ~~~~~~~~~~~~~~~~~
 
