@@ -31,13 +31,30 @@ CONTROL = re.compile(
 SKIP = re.compile(r"^\s*(//|`|import|module|endmodule|input|output|logic|localparam|parameter|typedef|assign\s+\w+\s*=\s*'0;)")
 
 
-def candidates(units):
+def changed_lines(path, since):
+    """Line numbers of path that were added or changed since the commit since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", str(path)],
+                          capture_output=True, text=True, check=True).stdout
+    if not diff and subprocess.run(["git", "ls-files", "--error-unmatch", str(path)],
+                                   capture_output=True).returncode != 0:
+        return None
+    lines = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, count = int(match.group(1)), int(match.group(2) or 1)
+        lines.update(range(start, start + count))
+    return lines
+
+
+def candidates(units, since=None):
     """Yield (unit, file, line number, text) for lines that take an operator."""
     for unit in units:
         for path in sorted(Path("rtl", unit).glob("*.sv")):
             if path.name.endswith("_chk.sv") or path.name.endswith("_bind.sv"):
                 continue
+            keep = changed_lines(path, since) if since else None
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                if keep is not None and number not in keep:
+                    continue
                 if SKIP.match(text) or "<=" not in text and "=" not in text:
                     continue
                 if any(re.search(pattern, code_part(text)) for _, pattern, _ in OPERATORS):
@@ -74,6 +91,9 @@ def main():
     parser.add_argument("--seed", default="motueka")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--kind", choices=["control", "datapath"])
+    parser.add_argument("--since", help="draw only lines added or changed since this commit")
+    parser.add_argument("--test", nargs="*", default=[],
+                        help="unit=target pairs for units whose test is not test-<unit>")
     args = parser.parse_args()
 
     table = Path(args.table)
@@ -83,7 +103,8 @@ def main():
     next_id = max([int(row.split("\t")[0][1:]) + 1 for row in rows[1:]], default=0)
 
     pools = {"control": [], "datapath": []}
-    for unit, path, number, text in candidates(args.units):
+    tests = dict(pair.split("=", 1) for pair in args.test)
+    for unit, path, number, text in candidates(args.units, args.since):
         if (path, str(number)) in taken:
             continue
         kind = "control" if CONTROL.search(code_part(text)) else "datapath"
@@ -105,7 +126,7 @@ def main():
         text = Path(path).read_text().splitlines()[int(number) - 1]
         operator, new = mutate(text)
         rows.append("\t".join([f"m{next_id:02d}", unit, path, number, kind, operator,
-                               text.strip(), new.strip(), f"test-{unit}"]))
+                               text.strip(), new.strip(), tests.get(unit, f"test-{unit}")]))
         next_id += 1
     table.write_text("\n".join([notice] + rows) + "\n")
     print(f"table {table} has {len(rows) - 1} rows")
