@@ -18,6 +18,15 @@ rtl/common/mrs_reset_reg.sv
 rtl/common/mrs_cmul.sv
 rtl/common/mrs_div.sv
 rtl/common/mrs_log2.sv
+rtl/common/mrs_bfp_enc_bound.sv
+rtl/common/mrs_bfp_enc_pick.sv
+rtl/common/mrs_bfp_enc_prep.sv
+rtl/common/mrs_bfp_enc_mul.sv
+rtl/common/mrs_bfp_enc_round.sv
+rtl/common/mrs_bfp_enc.sv
+rtl/common/mrs_bfp_dec_mul.sv
+rtl/common/mrs_bfp_dec_round.sv
+rtl/common/mrs_bfp_dec.sv
 -f rtl/ctrl/ctrl.f
 -f rtl/ingest/ingest.f
 -f rtl/range_fft/range_fft.f

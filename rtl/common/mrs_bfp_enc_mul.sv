@@ -1,0 +1,34 @@
+// BFP encoder reciprocal partial products
+
+module mrs_bfp_enc_mul
+  import mrs_pkg::*;
+#(
+  localparam int unsigned T_W = SAMPLE_W + 3,
+  localparam int unsigned HALF_W = BFP_RECIP_W / 2,
+  localparam int unsigned PART_W = T_W + HALF_W + 1
+) (
+  input  logic signed [T_W-1:0]    scaled,
+  input  logic [BFP_FRAC_W-1:0]    frac,
+  output logic signed [PART_W-1:0] part_low,
+  output logic signed [PART_W-1:0] part_high
+);
+
+  // A bias of 2^19 rather than 2^23 keeps negative multiples of d exact,
+  // where the rounded-up reciprocal alone would give one less
+  localparam int unsigned BIAS_SHIFT = 19;
+  localparam logic signed [PART_W-1:0] BIAS = PART_W'(1) << BIAS_SHIFT;
+
+  logic [BFP_RECIP_W-1:0] recip;
+  logic signed [HALF_W:0] recip_low;
+  logic signed [HALF_W:0] recip_high;
+
+  // Split the reciprocal of d into two unsigned halves
+  assign recip      = BFP_RECIP[frac];
+  assign recip_low  = {1'b0, recip[HALF_W-1:0]};
+  assign recip_high = {1'b0, recip[BFP_RECIP_W-1:HALF_W]};
+
+  // Multiply each half, with the rounding bias folded into the low product
+  assign part_low   = PART_W'(scaled) * PART_W'(recip_low) + BIAS;
+  assign part_high  = PART_W'(scaled) * PART_W'(recip_high);
+
+endmodule
