@@ -3,6 +3,9 @@ rtl/assert/mrs_fifo_chk.sv
 rtl/assert/mrs_common_bind.sv
 rtl/assert/mrs_ram_chk.sv
 rtl/assert/mrs_ram_bind.sv
+rtl/assert/mrs_bfp_enc_chk.sv
+rtl/assert/mrs_bfp_dec_chk.sv
+rtl/assert/mrs_bfp_bind.sv
 -f rtl/ctrl/assert.f
 -f rtl/ingest/assert.f
 -f rtl/range_fft/assert.f
