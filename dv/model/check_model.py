@@ -19,6 +19,7 @@ U16 = np.ctypeslib.ndpointer(np.uint16, flags="C")
 I32 = np.ctypeslib.ndpointer(np.int32, flags="C")
 I64 = np.ctypeslib.ndpointer(np.int64, flags="C")
 U64 = np.ctypeslib.ndpointer(np.uint64, flags="C")
+I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
 
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
 
@@ -54,11 +55,14 @@ def load(path):
     lib.mrs_dml1.restype = ctypes.c_uint64
     lib.mrs_dml2.argtypes = [U32, U32, I64, I64]
     lib.mrs_dml2.restype = ctypes.c_uint64
+    lib.mrs_bfp_encode.argtypes = [I16, I16, U32]
+    lib.mrs_bfp_decode.argtypes = [U32, I16, I16]
+    lib.mrs_bfp_decode.restype = ctypes.c_int
     return lib
 
 
 def config(**fields):
-    cfg = np.zeros(24, np.uint32)
+    cfg = np.zeros(25, np.uint32)
     merged = dict(mrs_scene.CFG_DEFAULTS)
     merged.update(mrs_dml_tables.defaults())
     merged.update(fields)
@@ -283,6 +287,144 @@ def check_cfar(lib):
     check(int(snr.min()) >= 0, "lowest kept SNR %d" % int(snr.min()))
 
 
+# Block floating point
+
+BFP_RECIP = (2097152, 1864136, 1677722, 1525202, 1398102, 1290556, 1198373, 1118482)
+
+
+def bfp_exact(c, e, d):
+    """Mantissa floor(c / s + 1/2) in exact integers"""
+    return np.floor_divide(16 * c + (d << e), d << (e + 1))
+
+
+def bfp_scale(block):
+    """Smallest (e, f) by the bounds U < 127 d 2^e and L <= 129 d 2^e"""
+    upper = int(np.max(16 * block))
+    lower = int(np.max(-16 * block))
+    for e in range(10):
+        for f in range(8):
+            d = 8 + f
+            if upper < 127 * d * 2 ** e and lower <= 129 * d * 2 ** e:
+                return e, f
+    raise AssertionError("no scale")
+
+
+def bfp_run(lib, block):
+    """Encode and decode one block of 32 components (I, Q of receiver 0, then 1...)"""
+    i = np.ascontiguousarray(block[0::2], np.int16)
+    q = np.ascontiguousarray(block[1::2], np.int16)
+    words = np.zeros(8, np.uint32)
+    lib.mrs_bfp_encode(i, q, words)
+    out_i = np.zeros(16, np.int16)
+    out_q = np.zeros(16, np.int16)
+    error = lib.mrs_bfp_decode(words, out_i, out_q)
+    decoded = np.zeros(32, np.int64)
+    decoded[0::2] = out_i
+    decoded[1::2] = out_q
+    return words, decoded, error
+
+
+def bfp_mantissas(words):
+    bits = 0
+    for n, word in enumerate(words):
+        bits |= int(word) << (32 * n)
+    values = [(bits >> (32 + 7 * k)) & 0x7F for k in range(32)]
+    return np.array([v - 128 if v >= 64 else v for v in values], np.int64)
+
+
+def check_bfp_reciprocal():
+    print("BFP reciprocal divide against exact rounding, every 16-bit value and scale")
+    c = np.arange(-32768, 32768, dtype=np.int64)
+    wrong = 0
+    t_low = t_high = product = 0
+    for e in range(10):
+        for f in range(8):
+            d = 8 + f
+            t = (16 * c + (d << e)) >> (e + 1)
+            t_low, t_high = min(t_low, int(t.min())), max(t_high, int(t.max()))
+            product = max(product, int(np.max(np.abs(t * BFP_RECIP[f]))))
+            m = (t * BFP_RECIP[f] + 2 ** 19) >> 24
+            wrong += int(np.count_nonzero(m != bfp_exact(c, e, d)))
+    check(wrong == 0, "%d of %d cases differ from floor(c / s + 1/2)" % (wrong, 65536 * 80))
+    check(t_low >= -2 ** 18 and t_high < 2 ** 18, "T from %d to %d fits 19 signed bits"
+          % (t_low, t_high))
+    check(product < 2 ** 40, "largest |T R_d| %d fits 41 signed bits" % product)
+    check(all(r == -(-2 ** 24 // (8 + f)) for f, r in enumerate(BFP_RECIP)),
+          "reciprocals are ceil(2^24 / d)")
+
+
+def bfp_boundary_blocks(rng):
+    blocks = [np.zeros(32, np.int64), np.full(32, 32767), np.full(32, -32768),
+              np.tile([32767, -32768], 16)]
+    for e in range(10):
+        for f in range(8):
+            d = 8 + f
+            top = -(-127 * d * 2 ** e // 16) - 1
+            bottom = -(129 * d * 2 ** e // 16)
+            for value in (top, top + 1, bottom, bottom - 1):
+                if -32768 <= value <= 32767:
+                    block = rng.integers(-abs(value), abs(value) + 1, 32) // 3
+                    block[rng.integers(32)] = value
+                    blocks.append(block)
+    return blocks
+
+
+def check_bfp(lib, rng):
+    print("BFP encoder and decoder")
+    blocks = bfp_boundary_blocks(rng)
+    for _ in range(4000):
+        level = int(2 ** rng.uniform(0, 15))
+        blocks.append(np.clip(np.round(rng.standard_normal(32) * level), -32768, 32767)
+                      .astype(np.int64))
+    for _ in range(500):
+        block = np.zeros(32, np.int64)
+        block[rng.integers(32)] = rng.integers(-32768, 32768)
+        blocks.append(block)
+
+    scale_wrong = mant_wrong = bound_wrong = decode_wrong = 0
+    worst = 0.0
+    for block in blocks:
+        words, decoded, error = bfp_run(lib, block)
+        e, f = int(words[0]) & 0xF, (int(words[0]) >> 4) & 7
+        d = 8 + f
+        step = d * 2.0 ** (e - 3)
+        scale_wrong += (e, f) != bfp_scale(block) or (int(words[0]) >> 7) != 0 or error != 0
+        m = bfp_mantissas(words)
+        mant_wrong += not np.array_equal(m, bfp_exact(block, e, d))
+        expected = np.clip((m * d * 2 ** e + 4) >> 3, -32768, 32767)
+        decode_wrong += not np.array_equal(decoded, expected)
+        limit = step / 2 if e >= 3 else (step + 1) / 2
+        gap = np.max(np.abs(decoded - block))
+        bound_wrong += gap > limit
+        worst = max(worst, gap / step)
+    n = len(blocks)
+    check(scale_wrong == 0, "%d blocks: scale is the smallest within the bounds (%d wrong)"
+          % (n, scale_wrong))
+    check(mant_wrong == 0, "mantissas equal exact rounding (%d wrong)" % mant_wrong)
+    check(decode_wrong == 0, "decoder gives sat16((m d 2^e + 4) >> 3) (%d wrong)" % decode_wrong)
+    check(bound_wrong == 0, "|x - c| within s / 2, or (s + 1) / 2 below e = 3 (%d outside, "
+          "largest %.3f steps)" % (bound_wrong, worst))
+
+    # Zero block, bad exponents and reserved bits
+    words, decoded, error = bfp_run(lib, np.zeros(32, np.int64))
+    check(not words.any() and not decoded.any() and error == 0, "zero block is an all-zero beat")
+    out_i = np.zeros(16, np.int16)
+    out_q = np.zeros(16, np.int16)
+    bad = 0
+    for e in range(10, 16):
+        words = np.full(8, 0x5A5A5A5A, np.uint32)
+        words[0] = (words[0] & ~np.uint32(0xF)) | np.uint32(e)
+        out_i[:] = 1
+        out_q[:] = 1
+        bad += lib.mrs_bfp_decode(words, out_i, out_q) != 1 or out_i.any() or out_q.any()
+    check(bad == 0, "exponents 10 to 15 decode as zeros with a format error")
+    words, decoded, _ = bfp_run(lib, blocks[10])
+    words[0] |= np.uint32(0xFFFFFF80)
+    lib.mrs_bfp_decode(words, out_i, out_q)
+    check(np.array_equal(out_i, decoded[0::2]) and np.array_equal(out_q, decoded[1::2]),
+          "reserved bits are ignored")
+
+
 # DML
 
 def row_words(rows, level):
@@ -396,6 +538,8 @@ def main():
     check_beamformer(lib, rng)
     check_cfar(lib)
     check_dml(lib, rng, args.trials)
+    check_bfp_reciprocal()
+    check_bfp(lib, np.random.default_rng(23))
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0

@@ -13,17 +13,18 @@ using namespace mrs;
 
 namespace {
 
-const uint32_t kId = 0x4D520100;
+const uint32_t kId = 0x4D520101;
 
 const uint32_t kCfgReset[MRS_CFG_WORDS] = {
     12, 128, 256, 256, 256, 0xFE, 0x3F, 0, 0x12084110, 0x0A00, 1311, 342, 16384, 2048, 0,
     0xFFFFFFFF,
-    0,  0,   0,   0,   0,   0,    0,    0};
+    0,  0,   0,   0,   0,   0,    0,    0,    0};
 
 const uint32_t kCfgMask[MRS_CFG_WORDS] = {
     0xF,    0xFF,   0x1FF, 0x1FF, 0xFFFF,     0xFF,       0x7F, 0x1,
     0x1F0FF331, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF, 0x1FFF, 0xF01, 0xFFFFFFFF,
-    0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF};
+    0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF,
+    0x1};
 
 // Sparse byte memory of 4 KB pages, zero where never written
 class Memory {
@@ -102,7 +103,7 @@ struct mrs_model {
   uint32_t frame_next = 0;
   uint32_t cnt_frames = 0, cnt_aborts = 0, cnt_discard = 0, cnt_interference = 0,
            cnt_lines = 0, cnt_range_sat = 0, cnt_doppler_sat = 0, cnt_ring_errors = 0,
-           cnt_snap_errors = 0, cnt_frames_done = 0, clip_flags = 0;
+           cnt_snap_errors = 0, cnt_frames_done = 0, clip_flags = 0, cnt_format_errors = 0;
 
   // Tables: small sets and the large tables
   std::vector<uint32_t> small[2][5];
@@ -142,7 +143,7 @@ struct mrs_model {
     frame_next = 0;
     cnt_frames = cnt_aborts = cnt_discard = cnt_interference = cnt_lines = 0;
     cnt_range_sat = cnt_doppler_sat = cnt_ring_errors = cnt_snap_errors = 0;
-    cnt_frames_done = clip_flags = 0;
+    cnt_frames_done = clip_flags = cnt_format_errors = 0;
     in_frame = false;
     frames.clear();
     entries.clear();
@@ -162,6 +163,8 @@ struct mrs_model {
   }
   bool read_burst(uint64_t addr, uint8_t *data, uint64_t bytes) {
     memory.read(addr, data, bytes);
+    for (uint64_t offset = 0; offset < bytes; offset += 32)
+      if (overlaps(addr + offset, 32, 8)) data[offset] |= 0xF;
     return !overlaps(addr, bytes, 1);
   }
 
@@ -244,7 +247,7 @@ int mrs_model::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
       irq_enable = merge(irq_enable) & 0x1F;
       return 0;
     case MRS_REG_ERR_STATUS:
-      err_status &= ~(merge(0) & 0x1FF);
+      err_status &= ~(merge(0) & 0x3FF);
       return 0;
     case MRS_REG_COAL_COUNT:
       coal_count = merge(coal_count) & 0xFFFF;
@@ -339,6 +342,7 @@ int mrs_model::apb_read(uint32_t addr, uint32_t &data) {
     case MRS_REG_CNT_SNAP_ERRORS: data = cnt_snap_errors; return 0;
     case MRS_REG_CNT_FRAMES_DONE: data = cnt_frames_done; return 0;
     case MRS_REG_CLIP_FLAGS: data = clip_flags; return 0;
+    case MRS_REG_CNT_FORMAT_ERRORS: data = cnt_format_errors; return 0;
     default: return 1;
   }
 }
@@ -579,7 +583,7 @@ void mrs_model::process(Frame &frame) {
       dml2 = mrs_dml2(cfg, large[1].data(), products.data(), scalars);
     }
     uint32_t words[MRS_ENTRY_WORDS];
-    mrs_pcw_record(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words);
+    mrs_pcw_record(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words, 0);
     bool failed;
     write_entry(words, failed);
     if (failed) failed_writes++;
@@ -598,7 +602,7 @@ void mrs_model::process(Frame &frame) {
   uint32_t words[MRS_ENTRY_WORDS];
   mrs_pcw_summary(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
                   frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
-                  sat16(read_errors), words);
+                  sat16(read_errors), words, 0);
   bool failed;
   write_entry(words, failed);
   cnt_frames_done++;
@@ -643,6 +647,10 @@ void mrs_model_clear_error_ranges(mrs_model *model) {
 
 void mrs_model_protect_range(mrs_model *model, uint64_t lo, uint64_t hi) {
   model->ranges.push_back({lo, hi, 4});
+}
+
+void mrs_model_corrupt_range(mrs_model *model, uint64_t lo, uint64_t hi) {
+  model->ranges.push_back({lo, hi, 8});
 }
 
 void mrs_model_mem_write(mrs_model *model, uint64_t addr, const uint8_t *data, uint64_t bytes) {

@@ -26,6 +26,7 @@ extern "C" {
 
 /* Memory layout */
 #define MRS_CUBE_BYTES 25165824u
+#define MRS_BFP_BLOCK_WORDS 8
 #define MRS_ENTRY_WORDS 8
 
 /* Control and status registers */
@@ -60,10 +61,11 @@ extern "C" {
 #define MRS_REG_CNT_SNAP_ERRORS 0x0A4
 #define MRS_REG_CNT_FRAMES_DONE 0x0A8
 #define MRS_REG_CLIP_FLAGS 0x0AC
+#define MRS_REG_CNT_FORMAT_ERRORS 0x0B0
 
 /* Pending configuration; word i of a configuration image is register 0x100 + 4 i */
 #define MRS_REG_CFG_BASE 0x100
-#define MRS_CFG_WORDS 24
+#define MRS_CFG_WORDS 25
 #define MRS_CFG_N_TX 0
 #define MRS_CFG_N_LOOP 1
 #define MRS_CFG_N_SAMP 2
@@ -88,6 +90,7 @@ extern "C" {
 #define MRS_CFG_DC_BASE0_HI 21
 #define MRS_CFG_DC_BASE1_LO 22
 #define MRS_CFG_DC_BASE1_HI 23
+#define MRS_CFG_CUBE_FORMAT 24
 
 /* Tables */
 #define MRS_TBL_RANGE_WINDOW 0
@@ -115,6 +118,7 @@ extern "C" {
 #define MRS_ERR_RANGE_SAT 6
 #define MRS_ERR_DOPPLER_SAT 7
 #define MRS_ERR_LIST_OVERFLOW 8
+#define MRS_ERR_FORMAT 9
 
 /*
  * Packed words. Each follows the bit layout of the package struct of the same
@@ -191,15 +195,25 @@ uint64_t mrs_dml1(const uint32_t *cfg, const uint32_t *direction, const int32_t 
 uint64_t mrs_dml2(const uint32_t *cfg, const uint32_t *pair, const int64_t *products,
                   const int64_t *scalars);
 
-/* Ring record of one detection; frame_flags holds record flag bits 4 and 5 */
+/* Ring record of one detection; frame_flags holds record flag bits 4 and 5, and
+   format_error (record flag 6) goes with read_error for a BFP snapshot format error */
 void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
-                    uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words);
+                    uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
+                    uint32_t format_error);
 
-/* Frame summary; flags as the summary's flag field */
+/* Frame summary; flags as the summary's flag field (bits 7:0), format_error its flag 8 */
 void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
                      uint32_t failed_writes, uint32_t requests, uint32_t flags,
                      uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
-                     uint32_t *words);
+                     uint32_t *words, uint32_t format_error);
+
+/*
+ * BFP block of 16 receivers: MRS_BFP_BLOCK_WORDS words, bit n of the 32-byte beat in
+ * bit n % 32 of word n / 32. The decoder returns 1 for a format error (exponent
+ * above 9), when every sample is zero, and 0 otherwise.
+ */
+void mrs_bfp_encode(const int16_t *i, const int16_t *q, uint32_t *block);
+int mrs_bfp_decode(const uint32_t *block, int16_t *i, int16_t *q);
 
 /*
  * Block model. Calls follow the order of events at the ports: an APB access when
@@ -233,6 +247,10 @@ void mrs_model_clear_error_ranges(mrs_model *model);
 
 /* Memory drops writes to [lo, hi) while answering OKAY (preloaded regions) */
 void mrs_model_protect_range(mrs_model *model, uint64_t lo, uint64_t hi);
+
+/* Memory returns every 32-byte beat read from [lo, hi) with bits 3:0 set to 15, a BFP
+   exponent above 9, and keeps the stored data; cleared with the error ranges */
+void mrs_model_corrupt_range(mrs_model *model, uint64_t lo, uint64_t hi);
 
 /* Model memory image */
 void mrs_model_mem_write(mrs_model *model, uint64_t addr, const uint8_t *data, uint64_t bytes);

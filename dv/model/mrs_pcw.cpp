@@ -27,7 +27,8 @@ uint64_t mrs_dml2_pack(uint32_t two, uint32_t index_a, uint32_t index_b) {
 }
 
 void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
-                    uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words) {
+                    uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
+                    uint32_t format_error) {
   const uint32_t range = uint32_t(det >> 32) & 0xFF;
   const uint32_t doppler = uint32_t(det >> 25) & 0x7F;
   const uint32_t cfar_snr = uint32_t(det >> 16) & 0x1FF;
@@ -55,6 +56,10 @@ void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uin
     flags |= 1;
     frac = 0;
   }
+  if (format_error) {
+    read_error = 1;
+    flags |= 1u << 6;
+  }
   if (read_error) {
     flags = (flags & ~1u) | 2;
     index = frac = index2 = 0;
@@ -72,12 +77,12 @@ void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uin
 void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
                      uint32_t failed_writes, uint32_t requests, uint32_t flags,
                      uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
-                     uint32_t *words) {
+                     uint32_t *words, uint32_t format_error) {
   for (int w = 0; w < MRS_ENTRY_WORDS; w++) words[w] = 0;
   words[0] = (frame & 0xFFFF) | ((records & 0x1FFF) << 16) | (2u << 30);
   words[1] = (records & 0x1FFF) | ((total & 0xFFFF) << 16);
   words[2] = (drops & 0xFFFF) | ((failed_writes & 0xFFFF) << 16);
-  words[3] = (requests & 0x1FFF) | ((flags & 0xFF) << 16);
+  words[3] = (requests & 0x1FFF) | ((flags & 0xFF) << 16) | ((format_error & 1) << 24);
   words[4] = (range_sat & 0xFFFF) | ((doppler_sat & 0xFFFF) << 16);
   words[5] = read_errors & 0xFFFF;
 }
