@@ -22,6 +22,7 @@ U64 = np.ctypeslib.ndpointer(np.uint64, flags="C")
 I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
 
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
+CFG_CUBE_FORMAT = 24
 
 failures = []
 checks = 0
@@ -425,6 +426,345 @@ def check_bfp(lib, rng):
           "reserved bits are ignored")
 
 
+# Block model in the BFP format
+
+RC_BASE, DC_BASE = 0x10000000, 0x14000000
+BLOCK_SPEC = {"n_tx": 5, "n_loop": 40, "n_samp": 32, "n_range": 16, "recip_ns": 0,
+              "range_shift": 0xF8, "doppler_shift": 0x20, "cfar_ctrl": 0x12083330,
+              "cfar_scale": 0x0180, "dml_tau_noise": 1026}
+BLOCK_TARGETS = [{"range": 3, "doppler": 5, "az": 60, "amp": 0.06},
+                 {"range": 8.4, "doppler": -20.5, "az": 140, "amp": 0.05},
+                 {"range": 12, "doppler": 40, "az": 100, "amp": 0.05, "phase": 1.1},
+                 {"range": 6, "doppler": -50, "az": 190, "amp": 0.04}]
+
+
+def load_block(lib):
+    vp, u32, u64 = ctypes.c_void_p, ctypes.c_uint32, ctypes.c_uint64
+    lib.mrs_model_new.restype = vp
+    lib.mrs_model_free.argtypes = [vp]
+    lib.mrs_model_apb_write.argtypes = [vp, u32, u32, u32]
+    lib.mrs_model_apb_read.argtypes = [vp, u32, ctypes.POINTER(u32)]
+    lib.mrs_model_stream_beat.argtypes = [vp, u64, u32, u32]
+    lib.mrs_model_entry_count.argtypes = [vp]
+    lib.mrs_model_entry_count.restype = u32
+    lib.mrs_model_entry.argtypes = [vp, u32, U32]
+    lib.mrs_model_mem_read.argtypes = [vp, u64, ctypes.c_char_p, u64]
+    lib.mrs_model_error_range.argtypes = [vp, u64, u64, u32]
+    lib.mrs_model_corrupt_range.argtypes = [vp, u64, u64]
+    lib.mrs_model_frame_config.argtypes = [vp, u32, U32]
+    lib.mrs_model_register.argtypes = [vp, u32]
+    lib.mrs_model_register.restype = u32
+    lib.mrs_snap_calibrate.argtypes = [U32, U32, U32, I32, I32]
+    lib.mrs_nci_cell.argtypes = [U32, u32]
+    lib.mrs_nci_cell.restype = u32
+    lib.mrs_pcw_record.argtypes = [u32, u32, u64, u64, u64, u64, u32, u32, U32, u32]
+
+
+class BlockModel:
+    """One instance of the block model, configured as the testbench does"""
+
+    def __init__(self, lib, cfg, small, large):
+        self.lib = lib
+        self.handle = ctypes.c_void_p(lib.mrs_model_new())
+        self.refused = 0
+        self.write(0x02C, 13)
+        self.write(0x024, 0x20000000)
+        self.tables(small, 0)
+        self.write(0x004, 2)
+        self.tables(large, 0)
+        self.write(0x004, 0)
+        self.configure(cfg)
+
+    def __del__(self):
+        self.lib.mrs_model_free(self.handle)
+
+    def write(self, addr, data):
+        self.refused += self.lib.mrs_model_apb_write(self.handle, addr, data & 0xFFFFFFFF, 0xF)
+
+    def read(self, addr):
+        data = ctypes.c_uint32()
+        error = self.lib.mrs_model_apb_read(self.handle, addr, ctypes.byref(data))
+        return data.value, error
+
+    def tables(self, tables, table_set):
+        for table_id, words in tables.items():
+            self.write(0x038, table_id | (table_set << 8))
+            self.write(0x03C, 0)
+            for word in words:
+                self.write(0x040, word)
+
+    def configure(self, cfg):
+        for k, word in enumerate(cfg):
+            self.write(0x100 + 4 * k, int(word))
+        self.write(0x004, 1)
+
+    def stream(self, beats):
+        for data, user, last in beats:
+            self.lib.mrs_model_stream_beat(self.handle, data, user, last)
+
+    def memory(self, addr, count):
+        buffer = ctypes.create_string_buffer(count)
+        self.lib.mrs_model_mem_read(self.handle, addr, buffer, count)
+        return np.frombuffer(buffer.raw, np.uint8)
+
+    def entries(self):
+        words = np.zeros(8, np.uint32)
+        result = []
+        for k in range(self.lib.mrs_model_entry_count(self.handle)):
+            self.lib.mrs_model_entry(self.handle, k, words)
+            result.append(words.copy())
+        return result
+
+    def register(self, addr):
+        return self.lib.mrs_model_register(self.handle, addr)
+
+
+def block_setup():
+    spec = dict(mrs_dml_tables.defaults())
+    spec.update(BLOCK_SPEC)
+    fields = mrs_scene.config_words(spec)
+    cfg = np.zeros(25, np.uint32)
+    for name, value in fields.items():
+        cfg[CFG[name]] = value & 0xFFFFFFFF
+    array = mrs_scene.Array(7)
+    small = mrs_scene.small_tables(array, BLOCK_SPEC)
+    large = mrs_scene.large_tables(array, {})
+    words = mrs_scene.frame_samples(array, fields, {"noise": 20, "targets": BLOCK_TARGETS},
+                                    np.random.default_rng(5))
+    beats = mrs_scene.frame_beats(fields, words)
+    return cfg, small, large, beats
+
+
+def bfp_encode_words(lib, words):
+    """Block of 16 sample words"""
+    words = np.asarray(words, np.uint32)
+    block = np.zeros(8, np.uint32)
+    lib.mrs_bfp_encode(np.ascontiguousarray((words & 0xFFFF).astype(np.int16)),
+                       np.ascontiguousarray((words >> 16).astype(np.int16)), block)
+    return block
+
+
+def bfp_decode_words(lib, block):
+    i = np.zeros(16, np.int16)
+    q = np.zeros(16, np.int16)
+    lib.mrs_bfp_decode(np.ascontiguousarray(block, np.uint32), i, q)
+    return (i.astype(np.int64) & 0xFFFF | (q.astype(np.int64) & 0xFFFF) << 16).astype(np.uint32)
+
+
+def expected_bfp_frame(lib, cfg, small, large, rc16):
+    """Cube images and records of a BFP frame, built from the 16-bit range cube"""
+    n_tx, n_loop, n_range = int(cfg[0]), int(cfg[1]), int(cfg[3])
+    pairs, groups = (n_tx + 1) // 2, (n_tx + 3) // 4
+    rc16 = rc16.view(np.uint32)
+
+    # Range cube: unit (b, p, l), beat 2 (t & 1) + (k & 1)
+    rc = np.zeros((n_range // 2 * 6 * 128 * 4, 8), np.uint32)
+    for b in range(n_range // 2):
+        for t in range(n_tx):
+            for l in range(n_loop):
+                unit = rc16[((b * 12 + t) * 128 + l) * 32:][:32]
+                for r in range(2):
+                    beat = ((b * 6 + t // 2) * 128 + l) * 4 + 2 * (t & 1) + r
+                    rc[beat] = bfp_encode_words(lib, unit[r::2])
+
+    # Doppler from the decoded tiles, then the Doppler cube per slot and cell
+    y = np.zeros((n_range, 128, 192), np.uint32)
+    column = np.zeros(128, np.uint32)
+    window = np.array(small[1], np.uint32)
+    for b in range(n_range // 2):
+        for p in range(pairs):
+            for j in range(4):
+                t, r = 2 * p + (j >> 1), 2 * b + (j & 1)
+                if t >= n_tx:
+                    continue
+                samples = np.zeros((128, 16), np.uint32)
+                for l in range(n_loop):
+                    samples[l] = bfp_decode_words(lib, rc[((b * 6 + p) * 128 + l) * 4 + j])
+                for x in range(16):
+                    lib.mrs_doppler_fft(cfg, window, small[2][t],
+                                        np.ascontiguousarray(samples[:, x]), column)
+                    y[r, :, 16 * t + x] = column
+    dc = np.zeros((n_range * 128 * 12, 8), np.uint32)
+    nci = np.zeros(256 * 128, np.uint16)
+    for r in range(n_range):
+        for d in range(128):
+            for t in range(n_tx):
+                dc[(r * 128 + d) * 12 + t] = bfp_encode_words(lib, y[r, d, 16 * t:16 * t + 16])
+            nci[r * 128 + d] = lib.mrs_nci_cell(np.ascontiguousarray(y[r, d]), 16 * n_tx)
+
+    # Detections and records from the decoded snapshots
+    detections = np.zeros(4096, np.uint64)
+    total = np.zeros(1, np.uint32)
+    drops = np.zeros(1, np.uint32)
+    count = lib.mrs_cfar(cfg, nci, detections, total, drops)
+    records = []
+    direction = np.array(large[5], np.uint32)
+    pair = np.array(large[6], np.uint32)
+    requests = 0
+    for seq in range(count):
+        det = int(detections[seq])
+        r, d, noise = (det >> 32) & 0xFF, (det >> 25) & 0x7F, det & 0xFFFF
+        snapshot = np.zeros(192, np.uint32)
+        for t in range(4 * groups):
+            snapshot[16 * t:16 * t + 16] = bfp_decode_words(lib, dc[(r * 128 + d) * 12 + t])
+        elem_i = np.zeros(72, np.int32)
+        elem_q = np.zeros(72, np.int32)
+        lib.mrs_snap_calibrate(np.array(small[3], np.uint32), np.array(small[4], np.uint32),
+                               snapshot, elem_i, elem_q)
+        bf = lib.mrs_bf(cfg, elem_i, elem_q, noise)
+        products = np.zeros(512, np.int64)
+        scalars = np.zeros(4, np.int64)
+        dml1 = lib.mrs_dml1(cfg, direction, elem_i[:64].copy(), elem_q[:64].copy(), noise, 0,
+                            requests, products, scalars)
+        dml2 = 0
+        if (dml1 >> 1) & 1:
+            requests += 1
+            dml2 = lib.mrs_dml2(cfg, pair, products, scalars)
+        words = np.zeros(8, np.uint32)
+        lib.mrs_pcw_record(0, seq, det, bf, dml1, dml2, 0, 0, words, 0)
+        records.append(words)
+    return rc, dc, records
+
+
+def records_of(entries):
+    return [e for e in entries if e[0] >> 30 == 1], [e for e in entries if e[0] >> 30 == 2]
+
+
+def check_block_registers(lib, cfg, small, large):
+    print("block model: CUBE_FORMAT, CNT_FORMAT_ERRORS and ID registers")
+    model = BlockModel(lib, cfg, small, large)
+    value, error = model.read(0x000)
+    check(value == 0x4D520101 and not error, "ID reads 0x%08X" % value)
+    fresh = BlockModel.__new__(BlockModel)
+    fresh.lib, fresh.handle, fresh.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
+    check(fresh.read(0x160) == (0, 0), "CUBE_FORMAT resets to 0")
+    fresh.write(0x160, 0xFFFFFFFF)
+    check(fresh.read(0x160) == (1, 0) and fresh.refused == 0, "CUBE_FORMAT keeps bit 0 only")
+    check(model.read(0x160)[0] == 0 and model.lib.mrs_model_apb_write(model.handle, 0x160, 1, 0xF)
+          == 1, "CUBE_FORMAT write refused while the set is armed")
+    check(fresh.read(0x0B0) == (0, 0) and lib.mrs_model_apb_write(fresh.handle, 0x0B0, 1, 0xF)
+          == 1, "CNT_FORMAT_ERRORS reads 0 and refuses writes")
+
+
+def check_block_bfp(lib):
+    cfg, small, large, beats = block_setup()
+    check_block_registers(lib, cfg, small, large)
+    n_tx, n_range = int(cfg[0]), int(cfg[3])
+
+    print("block model: a BFP frame against the 16-bit frame of the same stream")
+    plain = BlockModel(lib, cfg, small, large)
+    plain.stream(beats)
+    cfg_bfp = cfg.copy()
+    cfg_bfp[CFG_CUBE_FORMAT] = 1
+    bfp = BlockModel(lib, cfg_bfp, small, large)
+    bfp.stream(beats)
+    frame_cfg = np.zeros(25, np.uint32)
+    lib.mrs_model_frame_config(bfp.handle, 0, frame_cfg)
+    check(frame_cfg[24] == 1 and bfp.refused == 0, "frame context holds CUBE_FORMAT")
+
+    rc16 = plain.memory(RC_BASE, n_range // 2 * 12 * 16384)
+    rc, dc, records = expected_bfp_frame(lib, cfg_bfp, small, large, rc16)
+    got_rc = bfp.memory(RC_BASE, rc.nbytes).view(np.uint32).reshape(-1, 8)
+    check(np.array_equal(got_rc, rc), "range cube: %d blocks at the BFP layout, zero blocks for "
+          "slot %d, nothing past loop %d or pair %d" % (len(rc), n_tx, cfg[1], (n_tx + 1) // 2))
+    check(not bfp.memory(RC_BASE + rc.nbytes, 65536).any(), "range cube: next range block empty")
+    got_dc = bfp.memory(DC_BASE, dc.nbytes).view(np.uint32).reshape(-1, 8)
+    check(np.array_equal(got_dc, dc), "Doppler cube: %d blocks, zero blocks for slots %d to 7, "
+          "group 2 not written" % (len(dc), n_tx))
+    got_records, summaries = records_of(bfp.entries())
+    check(len(records) >= 3 and len(got_records) == len(records) and
+          all(np.array_equal(a, b) for a, b in zip(got_records, records)),
+          "%d records from CFAR, calibration, beamformer and DML on decoded snapshots"
+          % len(records))
+    flags = (int(summaries[0][3]) >> 16) & 0x1FF if summaries else -1
+    check(flags == 0 and bfp.register(0x0B0) == 0, "summary flags 0x%03X, no format error" % flags)
+
+    print("block model: format errors in tile reads")
+    tiles = BlockModel(lib, cfg_bfp, small, large)
+
+    def tile_beat(b, p, loop, j):
+        return RC_BASE + ((b * 6 + p) * 128 + loop) * 128 + 32 * j
+
+    for addr in (tile_beat(1, 1, 3, 1), tile_beat(1, 1, 7, 2)):
+        lib.mrs_model_corrupt_range(tiles.handle, addr, addr + 32)
+    addr = tile_beat(2, 0, 5, 0)
+    lib.mrs_model_corrupt_range(tiles.handle, addr, addr + 32)
+    lib.mrs_model_error_range(tiles.handle, addr, addr + 32, 1)
+    lib.mrs_model_corrupt_range(tiles.handle, tile_beat(3, 2, 0, 0), tile_beat(3, 2, 0, 1))
+    lib.mrs_model_error_range(tiles.handle, tile_beat(3, 2, 9, 0), tile_beat(3, 2, 9, 1), 1)
+    lib.mrs_model_corrupt_range(tiles.handle, tile_beat(4, 0, int(cfg[1]), 0),
+                                tile_beat(4, 0, 127, 4))
+    tiles.stream(beats)
+    count = tiles.register(0x0B0)
+    check(count == 2, "CNT_FORMAT_ERRORS %d: a tile with two bad blocks and one beside a read "
+          "error count once each" % count)
+    err = tiles.register(0x014)
+    check(err & 0x202 == 0x202, "ERR_STATUS 0x%03X has TILE_READ and FORMAT" % err)
+    cells = tiles.memory(DC_BASE, dc.nbytes).view(np.uint32).reshape(n_range, 128, 12, 8)
+    check(not cells[2:4, :, 2:4].any() and not cells[4:6, :, 0:2].any() and
+          not cells[6:8, :, 4:6].any() and cells[2:4, :, 0:2].any(),
+          "both slots of every failed tile are zero, their neighbours are not")
+    got_records, summaries = records_of(tiles.entries())
+    flags = (int(summaries[0][3]) >> 16) & 0x1FF
+    check(flags & 0x102 == 0x102 and all((r[1] >> 24) & 0x60 == 0x20 for r in got_records),
+          "summary flags 0x%03X, records carry flag 5 and not flag 6" % flags)
+
+    print("block model: format errors in snapshot reads")
+    snaps = BlockModel(lib, cfg_bfp, small, large)
+
+    def snap_beat(record, beat):
+        r, d = int(record[1]) & 0xFF, (int(record[1]) >> 8) & 0x7F
+        return DC_BASE + (r * 128 + d) * 384 + 32 * beat
+
+    bad, masked, unread = records[0], records[1], records[2]
+    lib.mrs_model_corrupt_range(snaps.handle, snap_beat(bad, 1), snap_beat(bad, 3))
+    lib.mrs_model_corrupt_range(snaps.handle, snap_beat(masked, 4), snap_beat(masked, 5))
+    lib.mrs_model_error_range(snaps.handle, snap_beat(masked, 4), snap_beat(masked, 5), 1)
+    lib.mrs_model_corrupt_range(snaps.handle, snap_beat(unread, 8), snap_beat(unread, 12))
+    snaps.stream(beats)
+    got_records, summaries = records_of(snaps.entries())
+    check(snaps.register(0x0B0) == 1 and snaps.register(0x0A4) == 2,
+          "CNT_FORMAT_ERRORS %d, CNT_SNAP_ERRORS %d" % (snaps.register(0x0B0),
+                                                        snaps.register(0x0A4)))
+    first = got_records[0]
+    check((first[1] >> 24) == 0x42 and (first[1] >> 16) & 3 == 1 and first[2] == 0 and
+          first[3] == 0, "bad snapshot: flags 0x%02X, count 1, angles zero" % (first[1] >> 24))
+    check((got_records[1][1] >> 24) == 0x02, "beat answered with an error is not format-checked")
+    check(np.array_equal(got_records[2], records[2]), "blocks of groups not read are not checked")
+    flags = (int(summaries[0][3]) >> 16) & 0x1FF
+    check(flags == 0x180 and int(summaries[0][5]) & 0xFFFF == 2 and
+          snaps.register(0x014) & 0x210 == 0x210,
+          "summary flags 0x%03X, read_errors 2, ERR_STATUS SNAP_READ and FORMAT" % flags)
+
+    print("block model: corrupted beats of a 16-bit frame are data")
+    odd = BlockModel(lib, cfg, small, large)
+    lib.mrs_model_corrupt_range(odd.handle, RC_BASE, RC_BASE + 16384)
+    odd.stream(beats)
+    check(odd.register(0x0B0) == 0 and odd.register(0x014) & 0x200 == 0,
+          "no format error in the 16-bit format")
+
+    print("block model: formats change from frame to frame")
+    mixed = BlockModel(lib, cfg, small, large)
+    mixed.stream(beats)
+    mixed.write(0x160, 1)
+    mixed.write(0x004, 1)
+    mixed.stream(beats)
+    mixed.write(0x160, 0)
+    mixed.write(0x004, 1)
+    mixed.stream(beats)
+    frames = [records_of(mixed.entries())[0]]
+    plain_records = records_of(plain.entries())[0]
+    same = True
+    for number, expected in ((0, plain_records), (1, records), (2, plain_records)):
+        got = [r for r in frames[0] if r[0] & 0xFFFF == number]
+        same &= len(got) == len(expected) and all(
+            np.array_equal(a[1:], b[1:]) for a, b in zip(got, expected))
+    check(same and mixed.refused == 0, "16-bit, BFP and 16-bit frames give their own records")
+    base1 = DC_BASE + 0x2000000
+    check(np.array_equal(mixed.memory(base1, dc.nbytes).view(np.uint32).reshape(-1, 8), dc),
+          "BFP frame in slot 1 writes its own Doppler cube")
+
+
 # DML
 
 def row_words(rows, level):
@@ -540,6 +880,8 @@ def main():
     check_dml(lib, rng, args.trials)
     check_bfp_reciprocal()
     check_bfp(lib, np.random.default_rng(23))
+    load_block(lib)
+    check_block_bfp(lib)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0

@@ -78,10 +78,12 @@ struct Frame {
   bool aborted = false;
   bool tile_read_error = false;
   bool cube_write_error = false;
+  bool format_error = false;
   uint32_t range_sat = 0;
   uint32_t doppler_sat = 0;
   uint32_t requests = 0;
   bool done = false;
+  bool bfp() const { return cfg[MRS_CFG_CUBE_FORMAT] & 1; }
 };
 
 uint32_t sat16(uint32_t value) { return value > 0xFFFF ? 0xFFFF : value; }
@@ -114,6 +116,7 @@ struct mrs_model {
   uint32_t line_loop = 0, line_tx = 0, line_rx = 0, beat = 0;
   std::vector<uint32_t> line;
   std::vector<uint32_t> chirp;  // 16 receivers x 256 bins of the current chirp
+  std::vector<uint32_t> held;   // BFP blocks of both slots of the current pair, 256 bins each
   std::vector<Frame> frames;
 
   // Memory and ring
@@ -161,11 +164,23 @@ struct mrs_model {
     if (!overlaps(addr, bytes, 4)) memory.write(addr, data, bytes);
     return true;
   }
-  bool read_burst(uint64_t addr, uint8_t *data, uint64_t bytes) {
+  bool read_burst(uint64_t addr, uint8_t *data, uint64_t bytes, bool *format_error = nullptr) {
     memory.read(addr, data, bytes);
-    for (uint64_t offset = 0; offset < bytes; offset += 32)
+    bool failed = false;
+    for (uint64_t offset = 0; offset < bytes; offset += 32) {
       if (overlaps(addr + offset, 32, 8)) data[offset] |= 0xF;
-    return !overlaps(addr, bytes, 1);
+      if (overlaps(addr + offset, 32, 1))
+        failed = true;
+      else if (format_error && (data[offset] & 0xF) > 9)
+        *format_error = true;
+    }
+    return !failed;
+  }
+
+  void format_error(Frame &frame) {
+    frame.format_error = true;
+    cnt_format_errors++;
+    set_error(MRS_ERR_FORMAT);
   }
 
   void set_error(uint32_t bit) {
@@ -206,7 +221,13 @@ struct mrs_model {
   void admit();
   void abort_frame();
   void line_done();
-  void end_acquisition();
+  void write_range_units(Frame &frame);
+  void write_range_blocks(Frame &frame);
+  void doppler_samples(Frame &frame, std::vector<uint32_t> &cube);
+  void doppler_blocks(Frame &frame, std::vector<uint32_t> &cube);
+  void doppler_column(Frame &frame, uint32_t slot, const uint32_t *in, uint32_t *out);
+  bool read_snapshot(Frame &frame, uint32_t range, uint32_t doppler, uint32_t *snapshot,
+                     bool &format_bad);
   void process(Frame &frame);
   void write_entry(const uint32_t *words, bool &failed);
 };
@@ -365,6 +386,7 @@ void mrs_model::admit() {
   line_loop = line_tx = line_rx = beat = 0;
   line.clear();
   chirp.assign(16 * 256, 0);
+  held.assign(2 * 256 * MRS_BFP_BLOCK_WORDS, 0);
 }
 
 void mrs_model::abort_frame() {
@@ -435,18 +457,10 @@ void mrs_model::line_done() {
 
   // Write the chirp's range-cube units after its last receiver
   if (line_rx == 15) {
-    const uint64_t rc_base = base(cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
-    const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
-    for (uint32_t b = 0; b < n_range / 2; b++) {
-      uint32_t unit[32];
-      for (uint32_t x = 0; x < 16; x++)
-        for (uint32_t r = 0; r < 2; r++) unit[x * 2 + r] = chirp[256 * x + 2 * b + r];
-      const uint64_t addr = rc_base + ((uint64_t(b) * 12 + line_tx) * 128 + line_loop) * 128;
-      if (!write_burst(addr, reinterpret_cast<const uint8_t *>(unit), 128)) {
-        frame.cube_write_error = true;
-        set_error(MRS_ERR_CUBE_WRITE);
-      }
-    }
+    if (frame.bfp())
+      write_range_blocks(frame);
+    else
+      write_range_units(frame);
   }
 
   // Advance to the next line
@@ -458,6 +472,58 @@ void mrs_model::line_done() {
         in_frame = false;
         process(frame);
       }
+    }
+  }
+}
+
+void mrs_model::write_range_units(Frame &frame) {
+  const uint64_t rc_base = base(frame.cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+  const uint32_t n_range = frame.cfg[MRS_CFG_N_RANGE] & 0x1FF;
+  for (uint32_t b = 0; b < n_range / 2; b++) {
+    uint32_t unit[32];
+    for (uint32_t x = 0; x < 16; x++)
+      for (uint32_t r = 0; r < 2; r++) unit[x * 2 + r] = chirp[256 * x + 2 * b + r];
+    const uint64_t addr = rc_base + ((uint64_t(b) * 12 + line_tx) * 128 + line_loop) * 128;
+    if (!write_burst(addr, reinterpret_cast<const uint8_t *>(unit), 128)) {
+      frame.cube_write_error = true;
+      set_error(MRS_ERR_CUBE_WRITE);
+    }
+  }
+}
+
+void mrs_model::write_range_blocks(Frame &frame) {
+  const uint64_t rc_base = base(frame.cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+  const uint32_t n_range = frame.cfg[MRS_CFG_N_RANGE] & 0x1FF;
+  const uint32_t n_tx = frame.cfg[MRS_CFG_N_TX] & 0xF;
+  const uint32_t words = MRS_BFP_BLOCK_WORDS;
+
+  // Encode the 16 receivers of every kept bin
+  uint32_t *blocks = held.data() + (line_tx & 1) * 256 * words;
+  for (uint32_t k = 0; k < n_range; k++) {
+    int16_t i[MRS_N_RX], q[MRS_N_RX];
+    for (uint32_t x = 0; x < MRS_N_RX; x++) {
+      i[x] = static_cast<int16_t>(sample_i(chirp[256 * x + k]));
+      q[x] = static_cast<int16_t>(sample_q(chirp[256 * x + k]));
+    }
+    mrs_bfp_encode(i, q, blocks + k * words);
+  }
+
+  // Write the pair once its second slot has passed, or its only slot when N_tx is odd
+  if (!(line_tx & 1)) {
+    if (line_tx + 1 < n_tx) return;
+    std::fill(held.begin() + 256 * words, held.end(), 0);
+  }
+  const uint32_t pair = line_tx >> 1;
+  for (uint32_t b = 0; b < n_range / 2; b++) {
+    uint32_t unit[4 * MRS_BFP_BLOCK_WORDS];
+    for (uint32_t j = 0; j < 4; j++) {
+      const uint32_t *block = held.data() + ((j >> 1) * 256 + 2 * b + (j & 1)) * words;
+      std::copy(block, block + words, unit + j * words);
+    }
+    const uint64_t addr = rc_base + ((uint64_t(b) * 6 + pair) * 128 + line_loop) * 128;
+    if (!write_burst(addr, reinterpret_cast<const uint8_t *>(unit), sizeof(unit))) {
+      frame.cube_write_error = true;
+      set_error(MRS_ERR_CUBE_WRITE);
     }
   }
 }
@@ -479,57 +545,150 @@ void mrs_model::write_entry(const uint32_t *words, bool &failed) {
 
 // Later stages of one frame
 
-void mrs_model::process(Frame &frame) {
+void mrs_model::doppler_column(Frame &frame, uint32_t slot, const uint32_t *in, uint32_t *out) {
+  const uint32_t events = mrs_doppler_fft(frame.cfg, table(frame, MRS_TBL_DOPPLER_WINDOW).data(),
+                                          table(frame, MRS_TBL_PHASE_STEP)[slot], in, out);
+  if (events) {
+    frame.doppler_sat = sat16(frame.doppler_sat + events);
+    cnt_doppler_sat += events;
+    set_error(MRS_ERR_DOPPLER_SAT);
+  }
+}
+
+void mrs_model::doppler_samples(Frame &frame, std::vector<uint32_t> &cube) {
   const uint32_t *cfg = frame.cfg;
   const uint32_t n_tx = cfg[MRS_CFG_N_TX] & 0xF;
   const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
   const uint32_t n_loop = cfg[MRS_CFG_N_LOOP] & 0xFF;
+  const uint64_t rc_base = base(cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+  std::vector<uint8_t> tile(16384);
+  for (uint32_t b = 0; b < n_range / 2; b++) {
+    for (uint32_t t = 0; t < n_tx; t++) {
+      const uint64_t tile_addr = rc_base + (uint64_t(b) * 12 + t) * 128 * 128;
+      if (!read_burst(tile_addr, tile.data(), tile.size())) {
+        std::fill(tile.begin(), tile.end(), 0);
+        frame.tile_read_error = true;
+        set_error(MRS_ERR_TILE_READ);
+      }
+      const uint32_t *samples = reinterpret_cast<const uint32_t *>(tile.data());
+      for (uint32_t r = 2 * b; r < 2 * b + 2; r++) {
+        for (uint32_t x = 0; x < 16; x++) {
+          uint32_t in[128], out[128];
+          for (uint32_t l = 0; l < 128; l++) in[l] = l < n_loop ? samples[l * 32 + x * 2 + (r & 1)] : 0;
+          doppler_column(frame, t, in, out);
+          for (uint32_t d = 0; d < 128; d++) cube[(size_t(r) * 128 + d) * MRS_N_CH + 16 * t + x] = out[d];
+        }
+      }
+    }
+  }
+}
+
+void mrs_model::doppler_blocks(Frame &frame, std::vector<uint32_t> &cube) {
+  const uint32_t *cfg = frame.cfg;
+  const uint32_t n_tx = cfg[MRS_CFG_N_TX] & 0xF;
+  const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
+  const uint32_t n_loop = cfg[MRS_CFG_N_LOOP] & 0xFF;
+  const uint64_t rc_base = base(cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+  std::vector<uint32_t> tile(128 * 4 * MRS_BFP_BLOCK_WORDS);
+  for (uint32_t b = 0; b < n_range / 2; b++) {
+    for (uint32_t p = 0; p < (n_tx + 1) / 2; p++) {
+      // Read the tile's loops below N_l; an error or a bad block zeroes both slots
+      const uint64_t tile_addr = rc_base + (uint64_t(b) * 6 + p) * 128 * 128;
+      bool format_bad = false;
+      const bool ok = read_burst(tile_addr, reinterpret_cast<uint8_t *>(tile.data()), 128 * n_loop,
+                                 &format_bad);
+      if (format_bad) format_error(frame);
+      if (!ok || format_bad) {
+        std::fill(tile.begin(), tile.end(), 0);
+        frame.tile_read_error = true;
+        set_error(MRS_ERR_TILE_READ);
+      }
+
+      // Decode beat j of loop l: slot 2p + (j >> 1), bin 2b + (j & 1)
+      std::vector<uint32_t> samples(4 * 16 * 128, 0);
+      for (uint32_t l = 0; l < n_loop; l++) {
+        for (uint32_t j = 0; j < 4; j++) {
+          int16_t i[MRS_N_RX], q[MRS_N_RX];
+          mrs_bfp_decode(tile.data() + (4 * l + j) * MRS_BFP_BLOCK_WORDS, i, q);
+          for (uint32_t x = 0; x < MRS_N_RX; x++) samples[(j * 16 + x) * 128 + l] = sample_pack(i[x], q[x]);
+        }
+      }
+
+      for (uint32_t j = 0; j < 4; j++) {
+        const uint32_t t = 2 * p + (j >> 1), r = 2 * b + (j & 1);
+        if (t >= n_tx) continue;
+        for (uint32_t x = 0; x < 16; x++) {
+          uint32_t out[128];
+          doppler_column(frame, t, &samples[(j * 16 + x) * 128], out);
+          for (uint32_t d = 0; d < 128; d++) cube[(size_t(r) * 128 + d) * MRS_N_CH + 16 * t + x] = out[d];
+        }
+      }
+    }
+  }
+}
+
+bool mrs_model::read_snapshot(Frame &frame, uint32_t range, uint32_t doppler, uint32_t *snapshot,
+                              bool &format_bad) {
+  const uint32_t *cfg = frame.cfg;
+  const uint64_t dc_base = base(cfg, frame.slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+  format_bad = false;
+  if (!frame.bfp())
+    return read_burst(dc_base + (uint64_t(range) * 128 + doppler) * 768,
+                      reinterpret_cast<uint8_t *>(snapshot), 768);
+
+  // Read the groups of slots below N_tx and decode them; the rest is zero
+  const uint32_t blocks = 4 * (((cfg[MRS_CFG_N_TX] & 0xF) + 3) / 4);
+  uint32_t raw[12 * MRS_BFP_BLOCK_WORDS];
+  const bool ok = read_burst(dc_base + (uint64_t(range) * 128 + doppler) * 384,
+                             reinterpret_cast<uint8_t *>(raw), 32 * blocks, &format_bad);
+  std::fill(snapshot, snapshot + MRS_N_CH, 0);
+  for (uint32_t t = 0; t < blocks; t++) {
+    int16_t i[MRS_N_RX], q[MRS_N_RX];
+    mrs_bfp_decode(raw + t * MRS_BFP_BLOCK_WORDS, i, q);
+    for (uint32_t x = 0; x < MRS_N_RX; x++) snapshot[16 * t + x] = sample_pack(i[x], q[x]);
+  }
+  if (format_bad) format_error(frame);
+  return ok && !format_bad;
+}
+
+void mrs_model::process(Frame &frame) {
+  const uint32_t *cfg = frame.cfg;
+  const uint32_t n_tx = cfg[MRS_CFG_N_TX] & 0xF;
+  const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
   std::vector<uint64_t> list(MRS_DET_MAX);
   uint32_t length = 0, total = 0, drops = 0;
   const uint64_t dc_base = base(cfg, frame.slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
 
   if (!frame.aborted) {
     // Doppler over every range bin and channel
-    const uint64_t rc_base = base(cfg, frame.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
-    const uint32_t groups = (n_tx + 1) / 2;
-    std::vector<uint8_t> tile(16384);
-    std::vector<uint32_t> cube(size_t(n_range) * 128 * 32 * groups, 0);
-    for (uint32_t b = 0; b < n_range / 2; b++) {
-      for (uint32_t t = 0; t < n_tx; t++) {
-        const uint64_t tile_addr = rc_base + (uint64_t(b) * 12 + t) * 128 * 128;
-        if (!read_burst(tile_addr, tile.data(), tile.size())) {
-          std::fill(tile.begin(), tile.end(), 0);
-          frame.tile_read_error = true;
-          set_error(MRS_ERR_TILE_READ);
-        }
-        const uint32_t *samples = reinterpret_cast<const uint32_t *>(tile.data());
-        for (uint32_t r = 2 * b; r < 2 * b + 2; r++) {
-          for (uint32_t x = 0; x < 16; x++) {
-            uint32_t in[128], out[128];
-            for (uint32_t l = 0; l < 128; l++) in[l] = l < n_loop ? samples[l * 32 + x * 2 + (r & 1)] : 0;
-            const uint32_t events = mrs_doppler_fft(cfg, table(frame, MRS_TBL_DOPPLER_WINDOW).data(),
-                                                    table(frame, MRS_TBL_PHASE_STEP)[t], in, out);
-            if (events) {
-              frame.doppler_sat = sat16(frame.doppler_sat + events);
-              cnt_doppler_sat += events;
-              set_error(MRS_ERR_DOPPLER_SAT);
-            }
-            const uint32_t v = 16 * t + x;
-            for (uint32_t d = 0; d < 128; d++)
-              cube[(size_t(r) * 128 + d) * 32 * groups + v] = out[d];
-          }
-        }
-      }
-    }
+    std::vector<uint32_t> cube(size_t(n_range) * 128 * MRS_N_CH, 0);
+    if (frame.bfp())
+      doppler_blocks(frame, cube);
+    else
+      doppler_samples(frame, cube);
 
     // Write the Doppler cube and build the NCI map
     std::vector<uint16_t> map(MRS_MAP_CELLS, 0);
     for (uint32_t r = 0; r < n_range; r++) {
       for (uint32_t d = 0; d < 128; d++) {
-        const uint32_t *cell = &cube[(size_t(r) * 128 + d) * 32 * groups];
-        for (uint32_t g = 0; g < groups; g++) {
-          const uint64_t addr = dc_base + ((uint64_t(r) * 128 + d) * 192 + 32 * g) * 4;
-          if (!write_burst(addr, reinterpret_cast<const uint8_t *>(cell + 32 * g), 128)) {
+        const uint32_t *cell = &cube[(size_t(r) * 128 + d) * MRS_N_CH];
+        const uint64_t cell_addr = dc_base + (uint64_t(r) * 128 + d) * (frame.bfp() ? 384 : 768);
+        const uint32_t units = frame.bfp() ? (n_tx + 3) / 4 : (n_tx + 1) / 2;
+        for (uint32_t g = 0; g < units; g++) {
+          uint32_t unit[32] = {};
+          if (!frame.bfp()) {
+            std::copy(cell + 32 * g, cell + 32 * g + 32, unit);
+          } else {
+            for (uint32_t t = 4 * g; t < std::min(4 * g + 4, n_tx); t++) {
+              int16_t i[MRS_N_RX], q[MRS_N_RX];
+              for (uint32_t x = 0; x < MRS_N_RX; x++) {
+                i[x] = static_cast<int16_t>(sample_i(cell[16 * t + x]));
+                q[x] = static_cast<int16_t>(sample_q(cell[16 * t + x]));
+              }
+              mrs_bfp_encode(i, q, unit + (t - 4 * g) * MRS_BFP_BLOCK_WORDS);
+            }
+          }
+          if (!write_burst(cell_addr + 128 * g, reinterpret_cast<const uint8_t *>(unit), 128)) {
             frame.cube_write_error = true;
             set_error(MRS_ERR_CUBE_WRITE);
           }
@@ -554,8 +713,8 @@ void mrs_model::process(Frame &frame) {
     const uint32_t doppler = static_cast<uint32_t>(det >> 25) & 0x7F;
     const uint32_t noise = static_cast<uint32_t>(det) & 0xFFFF;
     uint32_t snapshot[MRS_N_CH];
-    const uint64_t snap_addr = dc_base + (uint64_t(range) * 128 + doppler) * 768;
-    const bool read_error = !read_burst(snap_addr, reinterpret_cast<uint8_t *>(snapshot), 768);
+    bool format_bad = false;
+    const bool read_error = !read_snapshot(frame, range, doppler, snapshot, format_bad);
     if (read_error) {
       std::fill(snapshot, snapshot + MRS_N_CH, 0);
       read_errors++;
@@ -583,7 +742,8 @@ void mrs_model::process(Frame &frame) {
       dml2 = mrs_dml2(cfg, large[1].data(), products.data(), scalars);
     }
     uint32_t words[MRS_ENTRY_WORDS];
-    mrs_pcw_record(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words, 0);
+    mrs_pcw_record(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
+                   format_bad);
     bool failed;
     write_entry(words, failed);
     if (failed) failed_writes++;
@@ -602,7 +762,7 @@ void mrs_model::process(Frame &frame) {
   uint32_t words[MRS_ENTRY_WORDS];
   mrs_pcw_summary(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
                   frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
-                  sat16(read_errors), words, 0);
+                  sat16(read_errors), words, frame.format_error);
   bool failed;
   write_entry(words, failed);
   cnt_frames_done++;
