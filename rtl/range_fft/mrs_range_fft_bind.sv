@@ -1,18 +1,20 @@
 // Range FFT checker binds
 
 bind mrs_range_fft mrs_range_fft_chk u_range_fft_chk (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .en        (en),
-  .take      (take),
-  .at_start  (at_start),
-  .mid_take  (mid_take),
-  .head_valid(head_valid),
-  .head      (head),
-  .next_pos  (in_cnt_next[7:0]),
-  .in_flight (in_flight),
-  .end_take  (end_take),
-  .end_ready (end_ready)
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .en            (en),
+  .take          (take),
+  .at_start      (at_start),
+  .mid_take      (mid_take),
+  .head_valid    (head_valid),
+  .head_index    (head.index),
+  .head_line_last(head.line_last),
+  .head_frame_end(head.frame_end),
+  .next_pos      (in_cnt_next[7:0]),
+  .in_flight     (in_flight),
+  .end_take      (end_take),
+  .end_ready     (end_ready)
 );
 
 bind mrs_range_fft_turn mrs_range_fft_turn_chk u_turn_chk (

@@ -3,30 +3,32 @@
 module mrs_range_fft_chk
   import mrs_pkg::*;
 (
-  input logic                      clk,
-  input logic                      rst_n,
-  input logic                      en,
-  input logic                      take,
-  input logic                      at_start,
-  input logic                      mid_take,
-  input logic                      head_valid,
-  input mrs_smp_t                  head,
-  input logic     [SAMP_IDX_W-1:0] next_pos,
-  input logic     [           2:0] in_flight,
-  input logic                      end_take,
-  input logic                      end_ready
+  input logic                  clk,
+  input logic                  rst_n,
+  input logic                  en,
+  input logic                  take,
+  input logic                  at_start,
+  input logic                  mid_take,
+  input logic                  head_valid,
+  input logic [SAMP_IDX_W-1:0] head_index,
+  input logic                  head_line_last,
+  input logic                  head_frame_end,
+  input logic [SAMP_IDX_W-1:0] next_pos,
+  input logic [           2:0] in_flight,
+  input logic                  end_take,
+  input logic                  end_ready
 );
 
   // Lines arrive whole, in index order, one per block
   a_index_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> (head.index == next_pos));
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> (head_index == next_pos));
   a_start_at_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) take && at_start |-> (head.index == '0));
+  assert property (@(posedge clk) disable iff (!rst_n) take && at_start |-> (head_index == '0));
   a_no_end_in_line :
-  assert property (@(posedge clk) disable iff (!rst_n) mid_take && head_valid |-> !head.frame_end);
+  assert property (@(posedge clk) disable iff (!rst_n) mid_take && head_valid |-> !head_frame_end);
   a_last_fits :
   assert property (@(posedge clk) disable iff (!rst_n)
-    take && head.line_last |-> (head.index != '0));
+    take && head_line_last |-> (head_index != '0));
 
   // At most three lines between entry and output
   a_flight_range :

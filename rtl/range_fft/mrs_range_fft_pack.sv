@@ -33,7 +33,7 @@ module mrs_range_fft_pack
   output mrs_mreq_t                  unit_req
 );
 
-  localparam int unsigned SKID_DEPTH = 3;
+  localparam int unsigned SKID_DEPTH = 4;
   localparam int unsigned SKID_CNT_W = $clog2(SKID_DEPTH + 1);
   localparam int unsigned ROOM_W = SKID_CNT_W + 1;
   localparam int unsigned OPEN_W = 4;

@@ -8,9 +8,13 @@ RANGE_FFT_FILES := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/range_fft/range_f
                    $(ASSERT_SHARED) $(shell cat rtl/range_fft/assert.f) \
                    dv/unit/common/mrs_tb_stream_src.sv $(RANGE_FFT_DIR)/tb_range_fft.sv
 
-.PHONY: test-range_fft
+.PHONY: lint-range_fft test-range_fft
 
-test-range_fft: $(BUILD)/top/libmrs_model.so
+# Lint of the unit in its place in the top
+lint-range_fft:
+	$(call lint_unit,range_fft)
+
+test-range_fft: lint-range_fft $(BUILD)/top/libmrs_model.so
 	@echo "== test-range_fft: stimulus"
 	@mkdir -p $(RANGE_FFT_BUILD)
 	$(PYTHON) $(RANGE_FFT_DIR)/range_fft_test.py gen dv/tests/cases/range_fft.json $(RANGE_FFT_BUILD)/stim.txt
