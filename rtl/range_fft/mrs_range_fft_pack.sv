@@ -165,6 +165,8 @@ module mrs_range_fft_pack
   assign fetch      = both_valid && !enc_tag.hold && !enc_tag.alone && !fetched;
   assign unit_ready = both_valid && !enc_tag.hold && (fetched || enc_tag.alone);
 
+  // The store keeps its last read word until the next read, so the stored
+  // blocks stay on its output while beats 0 and 1 wait for room
   mrs_ram_1r1w #(
     .DEPTH(N_BLOCK_MAX),
     .WIDTH(2 * BLOCK_BITS)
