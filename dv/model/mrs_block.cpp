@@ -592,7 +592,7 @@ void mrs_model::doppler_blocks(Frame &frame, std::vector<uint32_t> &cube) {
   std::vector<uint32_t> tile(128 * 4 * MRS_BFP_BLOCK_WORDS);
   for (uint32_t b = 0; b < n_range / 2; b++) {
     for (uint32_t p = 0; p < (n_tx + 1) / 2; p++) {
-      // Read the tile's loops below N_l; an error or a bad block zeroes both slots
+      // Read the tile's loops below N_l, and zero both slots on an error or a bad block
       const uint64_t tile_addr = rc_base + (uint64_t(b) * 6 + p) * 128 * 128;
       bool format_bad = false;
       const bool ok = read_burst(tile_addr, reinterpret_cast<uint8_t *>(tile.data()), 128 * n_loop,
@@ -604,7 +604,7 @@ void mrs_model::doppler_blocks(Frame &frame, std::vector<uint32_t> &cube) {
         set_error(MRS_ERR_TILE_READ);
       }
 
-      // Decode beat j of loop l: slot 2p + (j >> 1), bin 2b + (j & 1)
+      // Decode beat j of loop l into slot 2p + (j >> 1) at bin 2b + (j & 1)
       std::vector<uint32_t> samples(4 * 16 * 128, 0);
       for (uint32_t l = 0; l < n_loop; l++) {
         for (uint32_t j = 0; j < 4; j++) {
@@ -636,7 +636,7 @@ bool mrs_model::read_snapshot(Frame &frame, uint32_t range, uint32_t doppler, ui
     return read_burst(dc_base + (uint64_t(range) * 128 + doppler) * 768,
                       reinterpret_cast<uint8_t *>(snapshot), 768);
 
-  // Read the groups of slots below N_tx and decode them; the rest is zero
+  // Read and decode the groups of slots below N_tx, leaving the rest zero
   const uint32_t blocks = 4 * (((cfg[MRS_CFG_N_TX] & 0xF) + 3) / 4);
   uint32_t raw[12 * MRS_BFP_BLOCK_WORDS];
   const bool ok = read_burst(dc_base + (uint64_t(range) * 128 + doppler) * 384,

@@ -208,9 +208,9 @@ void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t 
                      uint32_t *words, uint32_t format_error);
 
 /*
- * BFP block of 16 receivers: MRS_BFP_BLOCK_WORDS words, bit n of the 32-byte beat in
- * bit n % 32 of word n / 32. The decoder returns 1 for a format error (exponent
- * above 9), when every sample is zero, and 0 otherwise.
+ * BFP block of 16 receivers in MRS_BFP_BLOCK_WORDS words, with bit n of the 32-byte
+ * beat in bit n % 32 of word n / 32. The decoder returns 1 for a format error
+ * (exponent above 9) and gives zero samples, otherwise it returns 0.
  */
 void mrs_bfp_encode(const int16_t *i, const int16_t *q, uint32_t *block);
 int mrs_bfp_decode(const uint32_t *block, int16_t *i, int16_t *q);
@@ -248,8 +248,8 @@ void mrs_model_clear_error_ranges(mrs_model *model);
 /* Memory drops writes to [lo, hi) while answering OKAY (preloaded regions) */
 void mrs_model_protect_range(mrs_model *model, uint64_t lo, uint64_t hi);
 
-/* Memory returns every 32-byte beat read from [lo, hi) with bits 3:0 set to 15, a BFP
-   exponent above 9, and keeps the stored data; cleared with the error ranges */
+/* Memory returns every 32-byte beat read from [lo, hi) with bits 3:0 set to 15 (a BFP
+   exponent above 9) and keeps the stored data; cleared with the error ranges */
 void mrs_model_corrupt_range(mrs_model *model, uint64_t lo, uint64_t hi);
 
 /* Model memory image */

@@ -31,6 +31,7 @@ TOP_ARGS_resets       := +reset_cases=4
 
 TOP_TESTS += top-model $(addprefix top-,$(TOP_CI_TESTS))
 
+.PHONY: sqnr-bfp dml-single-bfp dml-pair-bfp
 .PHONY: top-model top-model-full top-resets-all top-build top-latency top-overflow latency top-latency_cap latency-cap $(addprefix top-,$(TOP_CI_TESTS))
 
 # Reference model library and its checks against double precision
@@ -46,6 +47,20 @@ top-model: $(TOP_BUILD)/libmrs_model.so
 top-model-full: $(TOP_BUILD)/libmrs_model.so
 	@echo "== top-model-full: reference model accuracy"
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/check_model.py $< --trials 500
+
+# Accuracy of the BFP cube format from the model, outside CI: chain SQNR over a
+# sweep of tones, and the DML figures with snapshots through the Doppler-cube blocks
+sqnr-bfp: $(TOP_BUILD)/libmrs_model.so
+	@echo "== sqnr-bfp: range-Doppler chain SQNR in the BFP format"
+	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/sqnr_bfp.py $<
+
+dml-single-bfp: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-single-bfp: single-target argmax in the BFP format"
+	$(PYTHON) dv/model/dml_bfp.py single $<
+
+dml-pair-bfp: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-pair-bfp: two-target decisions in the BFP format"
+	$(PYTHON) dv/model/dml_bfp.py pair $<
 
 # Testbench around mrs_top
 $(TOP_BUILD)/obj/mrs_top_tb: $(TOP_MODEL_SRC) $(TOP_HARNESS_SRC) $(TOP_HEADERS) $(TOP_RTL_SRC)
