@@ -735,6 +735,9 @@ def check_block_bfp(lib):
     check(flags == 0x180 and int(summaries[0][5]) & 0xFFFF == 2 and
           snaps.register(0x014) & 0x210 == 0x210,
           "summary flags 0x%03X, read_errors 2, ERR_STATUS SNAP_READ and FORMAT" % flags)
+    snaps.write(0x014, 0x200)
+    check(snaps.register(0x014) & 0x210 == 0x010 and snaps.refused == 0,
+          "writing 1 to ERR_STATUS bit 9 clears FORMAT alone")
 
     print("block model: corrupted beats of a 16-bit frame are data")
     odd = BlockModel(lib, cfg, small, large)
