@@ -91,7 +91,7 @@ equiv:
 
 # Formal properties as concurrent SVA in Poppy, over the proof harnesses with
 # random stimulus. The CFAR harnesses need the reduced package of the proofs.
-FORMAL_SIM := fifo div snap select cfar guard ring
+FORMAL_SIM := fifo div snap select cfar guard ring bfp
 
 .PHONY: formal-sim
 
