@@ -101,6 +101,46 @@ towards ``c``. No 7-bit mantissa can reach the 70 dB chain SQNR of the 16-bit
 format, so for the BFP format the specification's limit is 38 dB, the worst
 case over tone amplitude, phase and bin offset under the shipped windows.
 
+Encoder and decoder blocks
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The units share two blocks, ``mrs_bfp_enc`` and ``mrs_bfp_dec``, with
+valid-ready handshakes on both sides and a tag that travels with each block.
+
+The encoder takes a block as ``16 / LANES`` beats of ``LANES`` receivers, and
+beat ``k`` carries receivers ``k * LANES`` to ``k * LANES + LANES - 1``. The
+beats are counted from reset, so you must send whole blocks. The tag is taken
+with the first beat. The encoder holds the block's samples while it picks the
+scale, and it takes one beat in every cycle in which ``out_ready`` is high or
+no result is waiting. Every stage stalls while a result waits, so ``in_ready``
+follows ``out_ready`` in the same cycle through one gate.
+
+.. list-table:: Encoder timing without stalls
+   :header-rows: 1
+
+   * - ``LANES``
+     - Beats per block
+     - Cycles from the last beat to ``out_valid``
+   * - 1
+     - 16
+     - 24
+   * - 2
+     - 8
+     - 16
+   * - 4
+     - 4
+     - 12
+   * - 8
+     - 2
+     - 10
+   * - 16
+     - 1
+     - 9
+
+The decoder takes one block per cycle and presents the 16 receivers two
+cycles later. It raises ``out_format_error`` with zero samples for an exponent
+above 9. Its ``in_ready`` also follows ``out_ready`` in the same cycle.
+
 Where the blocks sit
 ~~~~~~~~~~~~~~~~~~~~
 
