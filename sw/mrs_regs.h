@@ -13,7 +13,7 @@
 
 /* Control and status */
 #define MRS_ID_OFFSET                 0x000u
-#define MRS_ID_RESET                  0x4D520100u
+#define MRS_ID_RESET                  0x4D520101u
 #define MRS_ID_BLOCK_SHIFT            16u
 #define MRS_ID_BLOCK_MASK             0xFFFFu
 #define MRS_ID_MAJOR_SHIFT            8u
@@ -99,7 +99,9 @@
 #define MRS_ERR_DOPPLER_SAT_MASK      0x1u
 #define MRS_ERR_LIST_OVERFLOW_SHIFT   8u
 #define MRS_ERR_LIST_OVERFLOW_MASK    0x1u
-#define MRS_ERR_ALL                   0x1FFu
+#define MRS_ERR_FORMAT_SHIFT          9u
+#define MRS_ERR_FORMAT_MASK           0x1u
+#define MRS_ERR_ALL                   0x3FFu
 
 #define MRS_FRAME_NEXT_OFFSET         0x018u
 #define MRS_FRAME_NEXT_RESET          0x00000000u
@@ -170,6 +172,9 @@
 #define MRS_CLIP_FLAGS_RESET          0x00000000u
 #define MRS_CLIP_FLAGS_RX_SHIFT       0u
 #define MRS_CLIP_FLAGS_RX_MASK        0xFFFFu
+
+/* Tile and snapshot reads with a BFP block whose exponent is above 9 */
+#define MRS_CNT_FORMAT_ERRORS_OFFSET  0x0B0u
 
 /* Pending configuration, refused while STATUS.ARMED is 1 */
 #define MRS_N_TX_OFFSET               0x100u
@@ -285,6 +290,12 @@
 #define MRS_BASE_HI_BASE_SHIFT        0u
 #define MRS_BASE_HI_BASE_MASK         0xFFu
 
+/* Cube format of both cubes of a frame */
+#define MRS_CUBE_FORMAT_OFFSET        0x160u
+#define MRS_CUBE_FORMAT_RESET         0x00000000u
+#define MRS_CUBE_FORMAT_BFP_SHIFT     0u
+#define MRS_CUBE_FORMAT_BFP_MASK      0x1u
+
 /* Table IDs for TBL_SEL.ID and their word counts */
 #define MRS_TBL_RANGE_WINDOW          0u
 #define MRS_TBL_DOPPLER_WINDOW        1u
@@ -363,6 +374,7 @@
 #define MRS_REC_FLAG_CAPPED           (1u << 3)
 #define MRS_REC_FLAG_FFT_SAT          (1u << 4)
 #define MRS_REC_FLAG_TILE_ERROR       (1u << 5)
+#define MRS_REC_FLAG_FORMAT_ERROR     (1u << 6)
 
 /* Frame summary (kind 2) */
 #define MRS_SUM_RECORDS_WORD          1u
@@ -382,7 +394,7 @@
 #define MRS_SUM_REQUESTS_MASK         0x1FFFu
 #define MRS_SUM_FLAGS_WORD            3u
 #define MRS_SUM_FLAGS_SHIFT           16u
-#define MRS_SUM_FLAGS_MASK            0xFFu
+#define MRS_SUM_FLAGS_MASK            0x1FFu
 #define MRS_SUM_RANGE_SAT_WORD        4u
 #define MRS_SUM_RANGE_SAT_SHIFT       0u
 #define MRS_SUM_RANGE_SAT_MASK        0xFFFFu
@@ -402,6 +414,7 @@
 #define MRS_SUM_FLAG_LIST_OVERFLOW    (1u << 5)
 #define MRS_SUM_FLAG_CAPPED           (1u << 6)
 #define MRS_SUM_FLAG_SNAP_READ        (1u << 7)
+#define MRS_SUM_FLAG_FORMAT_ERROR     (1u << 8)
 
 /* Entry field of a ring entry held as eight words */
 #define MRS_ENTRY_GET(words, name) \

@@ -1,3 +1,4 @@
 rtl/ctrl/mrs_ctrl_seq_chk.sv
 rtl/ctrl/mrs_ctrl_regs_chk.sv
+rtl/ctrl/mrs_ctrl_stat_chk.sv
 rtl/ctrl/mrs_ctrl_bind.sv

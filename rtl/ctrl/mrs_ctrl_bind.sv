@@ -36,3 +36,16 @@ bind mrs_ctrl mrs_ctrl_regs_chk u_regs_chk (
   .irq_status(irq_status),
   .irq_enable(u_regs.irq_enable_q)
 );
+
+bind mrs_ctrl_stat mrs_ctrl_stat_chk u_stat_chk (
+  .clk                   (clk),
+  .rst_n                 (rst_n),
+  .admit                 (admit),
+  .admit_slot            (admit_slot),
+  .tile_format_error     (evt.tile_format_error),
+  .tile_format_error_slot(evt.tile_format_error_slot),
+  .snap_format_error     (evt.snap_format_error),
+  .format_errors         (counters_q[CNT_FORMAT_ERRORS]),
+  .err_status            (err_q),
+  .fstat_format_error    ({fstat_q[1].format_error, fstat_q[0].format_error})
+);

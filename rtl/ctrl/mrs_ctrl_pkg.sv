@@ -34,6 +34,7 @@ package mrs_ctrl_pkg;
   // Counters, one word each from CNT_FRAMES upwards
   localparam mrs_reg_addr_t REG_CNT_FIRST = reg_word('h080);
   localparam mrs_reg_addr_t REG_CLIP_FLAGS = reg_word('h0AC);
+  localparam mrs_reg_addr_t REG_CNT_FORMAT_ERRORS = reg_word('h0B0);
 
   localparam int unsigned CNT_FRAMES = 0;
   localparam int unsigned CNT_ABORTS = 1;
@@ -46,7 +47,11 @@ package mrs_ctrl_pkg;
   localparam int unsigned CNT_RING_ERRORS = 8;
   localparam int unsigned CNT_SNAP_ERRORS = 9;
   localparam int unsigned CNT_FRAMES_DONE = 10;
-  localparam int unsigned CNT_NUM = 11;
+  localparam int unsigned CNT_FORMAT_ERRORS = 11;
+  localparam int unsigned CNT_NUM = 12;
+
+  // Counters at consecutive addresses; the format-error counter follows CLIP_FLAGS
+  localparam int unsigned CNT_RUN = 11;
   localparam int unsigned CNT_W = 32;
   localparam int unsigned CNT_INDEX_W = $clog2(CNT_NUM);
 
@@ -75,13 +80,17 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_DC_BASE0_HI = reg_word('h154);
   localparam mrs_reg_addr_t REG_DC_BASE1_LO = reg_word('h158);
   localparam mrs_reg_addr_t REG_DC_BASE1_HI = reg_word('h15C);
+  localparam mrs_reg_addr_t REG_CUBE_FORMAT = reg_word('h160);
 
   // Fixed values
-  localparam logic [31:0] BLOCK_ID = 32'h4D52_0100;
+  localparam logic [31:0] BLOCK_ID = 32'h4D52_0101;
 
   // CTRL fields
   localparam int unsigned CTRL_COMMIT = 0;
   localparam int unsigned CTRL_ANGLE_HOLD = 1;
+
+  // CUBE_FORMAT fields
+  localparam int unsigned CUBE_FORMAT_BFP = 0;
 
   // STATUS fields
   localparam int unsigned ST_CONFIGURED = 0;

@@ -72,6 +72,7 @@ module mrs_ctrl_regs
     value.intf_enable        = 1'b0;
     value.intf_threshold     = 32'hFFFF_FFFF;
     value.intf_taper         = 4'd0;
+    value.cube_bfp           = 1'b0;
     return value;
   endfunction
 
@@ -140,7 +141,7 @@ module mrs_ctrl_regs
   // Select the addressed counter, zero beyond the last one
   always_comb begin
     counter_view = '0;
-    for (int c = 0; c < CNT_NUM; c++) begin
+    for (int c = 0; c < CNT_RUN; c++) begin
       if (counter_index == CNT_INDEX_W'(c)) begin
         counter_view = counters[c];
       end
@@ -188,6 +189,10 @@ module mrs_ctrl_regs
       REG_TBL_INDEX:      read_view[TBL_INDEX_W-1:0] = tbl_index_q;
       REG_TBL_DATA:       read_view = '0;
       REG_CLIP_FLAGS:     read_view[N_RX-1:0] = clip_flags;
+      REG_CNT_FORMAT_ERRORS: begin
+        read_view = counters[CNT_FORMAT_ERRORS];
+        read_only = 1'b1;
+      end
       REG_N_TX:           read_view[3:0] = pending_q.n_tx;
       REG_N_LOOP:         read_view[7:0] = pending_q.n_loop;
       REG_N_SAMP:         read_view[8:0] = pending_q.n_samp;
@@ -222,8 +227,9 @@ module mrs_ctrl_regs
       REG_DC_BASE0_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base0[AXI_ADDR_W-1:32];
       REG_DC_BASE1_LO:    read_view[31:BASE_LSB] = pending_q.dc_base1[31:BASE_LSB];
       REG_DC_BASE1_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base1[AXI_ADDR_W-1:32];
+      REG_CUBE_FORMAT:    read_view[CUBE_FORMAT_BFP] = pending_q.cube_bfp;
       default: begin
-        if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_NUM)) begin
+        if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_RUN)) begin
           read_view = counter_view;
           read_only = 1'b1;
         end else begin
@@ -237,7 +243,7 @@ module mrs_ctrl_regs
   assign merged = (read_view & ~byte_mask) | (apb.pwdata & byte_mask);
 
   // Write checks
-  assign in_pending = (addr >= REG_N_TX) && (addr <= REG_DC_BASE1_HI);
+  assign in_pending = (addr >= REG_N_TX) && (addr <= REG_CUBE_FORMAT);
   assign is_ring_setup = (addr == REG_RING_BASE_LO) || (addr == REG_RING_BASE_HI) ||
                          (addr == REG_RING_SIZE);
   assign commit = (addr == REG_CTRL) && merged[CTRL_COMMIT];
@@ -390,6 +396,7 @@ module mrs_ctrl_regs
         REG_DC_BASE0_HI:    pending_q.dc_base0[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
         REG_DC_BASE1_LO:    pending_q.dc_base1[31:BASE_LSB] <= merged[31:BASE_LSB];
         REG_DC_BASE1_HI:    pending_q.dc_base1[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
+        REG_CUBE_FORMAT:    pending_q.cube_bfp <= merged[CUBE_FORMAT_BFP];
         default:            ;
       endcase
     end

@@ -32,29 +32,33 @@ module mrs_ctrl_stat
 );
 
   localparam logic [15:0] SAT_MAX = 16'hFFFF;
+  localparam int unsigned FORMAT_STEP_W = 2;
 
-  mrs_fstat_t                          fstat_q    [2];
-  logic       [CNT_NUM-1:0][CNT_W-1:0] counters_q;
-  logic       [CNT_NUM-1:0]            count;
-  logic       [  IRQ_W-1:0]            irq_q;
-  logic       [  IRQ_W-1:0]            irq_next;
-  logic       [  IRQ_W-1:0]            irq_set;
-  logic                                irq_line_q;
-  logic       [  ERR_W-1:0]            err_q;
-  logic       [  ERR_W-1:0]            err_set;
-  logic       [   N_RX-1:0]            clip_q;
+  mrs_fstat_t                                fstat_q     [2];
+  logic       [      CNT_NUM-1:0][CNT_W-1:0] counters_q;
+  logic       [      CNT_NUM-1:0]            count;
+  logic       [FORMAT_STEP_W-1:0]            format_step;
+  logic       [        IRQ_W-1:0]            irq_q;
+  logic       [        IRQ_W-1:0]            irq_next;
+  logic       [        IRQ_W-1:0]            irq_set;
+  logic                                      irq_line_q;
+  logic       [        ERR_W-1:0]            err_q;
+  logic       [        ERR_W-1:0]            err_set;
+  logic       [         N_RX-1:0]            clip_q;
 
   // Frame status per slot, cleared at admission, events win over the clear
   for (genvar s = 0; s < 2; s++) begin : g_fstat
     logic range_event;
     logic doppler_event;
     logic tile_event;
+    logic format_event;
     logic cube_event;
     logic abort_event;
 
     assign range_event = evt.range_overflow && (evt.range_overflow_slot == 1'(s));
     assign doppler_event = evt.doppler_overflow && (evt.doppler_overflow_slot == 1'(s));
     assign tile_event = evt.tile_read_error && (evt.tile_read_error_slot == 1'(s));
+    assign format_event = evt.tile_format_error && (evt.tile_format_error_slot == 1'(s));
     assign cube_event    = (evt.rc_write_error && (evt.rc_write_error_slot == 1'(s))) ||
                            (evt.dc_write_error && (evt.dc_write_error_slot == 1'(s)));
     assign abort_event   = (evt.line_abort && (evt.line_abort_slot == 1'(s))) ||
@@ -72,6 +76,9 @@ module mrs_ctrl_stat
         end
         if (tile_event) begin
           fstat_q[s].tile_read_error <= 1'b1;
+        end
+        if (format_event) begin
+          fstat_q[s].format_error <= 1'b1;
         end
         if (cube_event) begin
           fstat_q[s].cube_write_error <= 1'b1;
@@ -98,27 +105,39 @@ module mrs_ctrl_stat
 
   // Counter events
   always_comb begin
-    count                   = '0;
-    count[CNT_FRAMES]       = admit;
-    count[CNT_ABORTS]       = evt.line_abort;
-    count[CNT_STALL]        = evt.stall;
-    count[CNT_DISCARD]      = evt.discard;
-    count[CNT_INTERFERENCE] = evt.interference;
-    count[CNT_LINES]        = evt.line_done;
-    count[CNT_RANGE_SAT]    = evt.range_overflow;
-    count[CNT_DOPPLER_SAT]  = evt.doppler_overflow;
-    count[CNT_RING_ERRORS]  = evt.ring_write_error;
-    count[CNT_SNAP_ERRORS]  = evt.snap_read_error;
-    count[CNT_FRAMES_DONE]  = evt.frame_done;
+    count                    = '0;
+    count[CNT_FRAMES]        = admit;
+    count[CNT_ABORTS]        = evt.line_abort;
+    count[CNT_STALL]         = evt.stall;
+    count[CNT_DISCARD]       = evt.discard;
+    count[CNT_INTERFERENCE]  = evt.interference;
+    count[CNT_LINES]         = evt.line_done;
+    count[CNT_RANGE_SAT]     = evt.range_overflow;
+    count[CNT_DOPPLER_SAT]   = evt.doppler_overflow;
+    count[CNT_RING_ERRORS]   = evt.ring_write_error;
+    count[CNT_SNAP_ERRORS]   = evt.snap_read_error;
+    count[CNT_FRAMES_DONE]   = evt.frame_done;
+    count[CNT_FORMAT_ERRORS] = evt.tile_format_error || evt.snap_format_error;
   end
 
-  for (genvar c = 0; c < CNT_NUM; c++) begin : g_counter
+  for (genvar c = 0; c < CNT_RUN; c++) begin : g_counter
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         counters_q[c] <= '0;
       end else if (count[c]) begin
         counters_q[c] <= counters_q[c] + 1'b1;
       end
+    end
+  end
+
+  // Count both format errors of a cycle, a tile and a snapshot can fail together
+  assign format_step = FORMAT_STEP_W'(evt.tile_format_error) + FORMAT_STEP_W'(evt.snap_format_error);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counters_q[CNT_FORMAT_ERRORS] <= '0;
+    end else if (count[CNT_FORMAT_ERRORS]) begin
+      counters_q[CNT_FORMAT_ERRORS] <= counters_q[CNT_FORMAT_ERRORS] + CNT_W'(format_step);
     end
   end
 
@@ -134,6 +153,7 @@ module mrs_ctrl_stat
     err_set[ERR_RANGE_OVERFLOW]   = evt.range_overflow;
     err_set[ERR_DOPPLER_OVERFLOW] = evt.doppler_overflow;
     err_set[ERR_LIST_OVERFLOW]    = evt.list_overflow;
+    err_set[ERR_FORMAT]           = evt.tile_format_error || evt.snap_format_error;
   end
 
   // Interrupt status events, with ERROR for an error bit that goes from 0 to 1

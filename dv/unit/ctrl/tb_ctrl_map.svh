@@ -21,6 +21,7 @@ localparam logic [15:0] A_TBL_DATA = 16'h040;
 localparam logic [15:0] A_CNT_FIRST = 16'h080;
 localparam logic [15:0] A_CNT_LAST = 16'h0A8;
 localparam logic [15:0] A_CLIP_FLAGS = 16'h0AC;
+localparam logic [15:0] A_CNT_FORMAT_ERRORS = 16'h0B0;
 localparam logic [15:0] A_N_TX = 16'h100;
 localparam logic [15:0] A_N_LOOP = 16'h104;
 localparam logic [15:0] A_N_SAMP = 16'h108;
@@ -45,8 +46,16 @@ localparam logic [15:0] A_DC_BASE0_LO = 16'h150;
 localparam logic [15:0] A_DC_BASE0_HI = 16'h154;
 localparam logic [15:0] A_DC_BASE1_LO = 16'h158;
 localparam logic [15:0] A_DC_BASE1_HI = 16'h15C;
+localparam logic [15:0] A_CUBE_FORMAT = 16'h160;
+localparam logic [15:0] A_LAST = A_CUBE_FORMAT;
 
-localparam int unsigned N_WORDS = 'h58;
+localparam int unsigned N_WORDS = 'h59;
+
+// ID value and error status bits
+localparam logic [31:0] ID_EXP = 32'h4D52_0101;
+localparam int ERR_BITS = 10;
+localparam logic [31:0] ERR_ALL = 32'h3FF;
+localparam int E_FORMAT = 9;
 
 // Counter order from CNT_FRAMES
 localparam int C_FRAMES = 0;
@@ -60,7 +69,8 @@ localparam int C_DOPPLER_SAT = 7;
 localparam int C_RING_ERRORS = 8;
 localparam int C_SNAP_ERRORS = 9;
 localparam int C_FRAMES_DONE = 10;
-localparam int N_COUNTERS = 11;
+localparam int C_FORMAT_ERRORS = 11;
+localparam int N_COUNTERS = 12;
 
 // Table lengths in words
 localparam int unsigned DIRECTION_WORDS_EXP = 8192;
@@ -89,7 +99,7 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
   case (a)
     A_ID: begin
       info.read_only = 1;
-      info.reset = 32'h4D52_0100;
+      info.reset = ID_EXP;
     end
     A_CTRL: info.mask = 32'h2;
     A_STATUS: info.read_only = 1;
@@ -100,7 +110,7 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
     A_IRQ_ENABLE: info.mask = 32'h1F;
     A_ERR_STATUS: begin
       info.w1c  = 1;
-      info.mask = 32'h1FF;
+      info.mask = ERR_ALL;
     end
     A_FRAME_NEXT: info.read_only = 1;
     A_COAL_COUNT: info.mask = 32'hFFFF;
@@ -120,10 +130,11 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
       info.w1c  = 1;
       info.mask = 32'hFFFF;
     end
+    A_CNT_FORMAT_ERRORS: info.read_only = 1;
     default: begin
       if (a >= A_CNT_FIRST && a <= A_CNT_LAST) begin
         info.read_only = 1;
-      end else if (a >= A_N_TX && a <= A_DC_BASE1_HI) begin
+      end else if (a >= A_N_TX && a <= A_LAST) begin
         info.pending = 1;
         case (a)
           A_N_TX: begin
@@ -182,6 +193,7 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
           A_INTF_CTRL: info.mask = 32'hF01;
           A_INTF_THRESHOLD: info.reset = 32'hFFFF_FFFF;
           A_RC_BASE0_LO, A_RC_BASE1_LO, A_DC_BASE0_LO, A_DC_BASE1_LO: info.mask = 32'hFFFF_F000;
+          A_CUBE_FORMAT: info.mask = 32'h1;
           default: info.mask = 32'hFF;
         endcase
       end else begin

@@ -4,7 +4,7 @@
   bit                m_armed;
   bit                m_configured;
   logic       [ 4:0] m_irq;
-  logic       [ 8:0] m_err;
+  logic       [ERR_BITS-1:0] m_err;
   logic       [15:0] m_clip;
   logic       [31:0] m_cnt                     [N_COUNTERS];
   mrs_fstat_t        m_fstat                   [         2];
@@ -130,6 +130,7 @@
     c.rc_base1 = {reg_value(A_RC_BASE1_HI) [7:0], reg_value(A_RC_BASE1_LO) [31:12]};
     c.dc_base0 = {reg_value(A_DC_BASE0_HI) [7:0], reg_value(A_DC_BASE0_LO) [31:12]};
     c.dc_base1 = {reg_value(A_DC_BASE1_HI) [7:0], reg_value(A_DC_BASE1_LO) [31:12]};
+    c.cube_bfp = reg_value(A_CUBE_FORMAT) [0];
     return c;
   endfunction
 
@@ -222,6 +223,7 @@
       A_RING_HEAD: return evt.ring_head;
       A_TBL_DATA: return '0;
       A_CLIP_FLAGS: return 32'(m_clip);
+      A_CNT_FORMAT_ERRORS: return m_cnt[C_FORMAT_ERRORS];
       default: begin
         if (a >= A_CNT_FIRST && a <= A_CNT_LAST) return m_cnt[(a-A_CNT_FIRST)/4];
         return reg_value(a);
@@ -364,7 +366,7 @@
       logic      [31:0] next_prdata;
       int               n;
       logic      [ 4:0] irq_set;
-      logic      [ 8:0] err_set;
+      logic      [ERR_BITS-1:0] err_set;
 
       cycle++;
       hold_now  = reg_value(A_CTRL) [1];
@@ -512,6 +514,8 @@
           m_fstat[s].aborted = 1;
         if (evt.tile_read_error && evt.tile_read_error_slot == 1'(s))
           m_fstat[s].tile_read_error = 1;
+        if (evt.tile_format_error && evt.tile_format_error_slot == 1'(s))
+          m_fstat[s].format_error = 1;
         if ((evt.rc_write_error && evt.rc_write_error_slot == 1'(s)) ||
             (evt.dc_write_error && evt.dc_write_error_slot == 1'(s)))
           m_fstat[s].cube_write_error = 1;
@@ -536,8 +540,10 @@
       m_cnt[C_RING_ERRORS] += 32'(evt.ring_write_error);
       m_cnt[C_SNAP_ERRORS] += 32'(evt.snap_read_error);
       m_cnt[C_FRAMES_DONE] += 32'(evt.frame_done);
+      m_cnt[C_FORMAT_ERRORS] += 32'(evt.tile_format_error) + 32'(evt.snap_format_error);
 
       err_set = {
+        evt.tile_format_error || evt.snap_format_error,
         evt.list_overflow,
         evt.doppler_overflow,
         evt.range_overflow,
@@ -560,8 +566,8 @@
             m_irq &= ~(apb.pwdata[4:0] & bm[4:0]);
           end
           A_ERR_STATUS: begin
-            if (|(apb.pwdata[8:0] & bm[8:0] & err_set)) cov_w1c_vs_event++;
-            m_err &= ~(apb.pwdata[8:0] & bm[8:0]);
+            if (|(apb.pwdata[ERR_BITS-1:0] & bm[ERR_BITS-1:0] & err_set)) cov_w1c_vs_event++;
+            m_err &= ~(apb.pwdata[ERR_BITS-1:0] & bm[ERR_BITS-1:0]);
           end
           A_CLIP_FLAGS: m_clip &= ~(apb.pwdata[15:0] & bm[15:0]);
           A_CTRL: begin

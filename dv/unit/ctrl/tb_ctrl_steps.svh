@@ -27,7 +27,7 @@
     if (apb.pready !== 1'b0) fail("PREADY high in the first access cycle after reset");
     @(negedge clk);
     #1;
-    if (apb.pready !== 1'b1 || apb.prdata !== 32'h4D52_0100 || apb.pslverr !== 1'b0)
+    if (apb.pready !== 1'b1 || apb.prdata !== ID_EXP || apb.pslverr !== 1'b0)
       fail("ID read in the first cycle after reset");
     @(negedge clk);
     apb.psel    = 1'b0;
@@ -64,7 +64,7 @@
 
   // Read every register and compare with the reset value
   task automatic check_reset_values();
-    for (int a = 0; a < 'h160; a += 4) begin
+    for (int a = 0; a <= A_LAST; a += 4) begin
       reg_info_t info = reg_info(16'(a));
       logic [31:0] rdata;
       apb_read(16'(a), rdata, info.mapped ? 0 : 1);
@@ -106,7 +106,7 @@
     if (apb.pready !== 1'b0) fail("PREADY high in the first access cycle after reset");
     @(negedge clk);
     #1;
-    if (apb.pready !== 1'b1 || apb.prdata !== 32'h4D52_0100 || apb.pslverr !== 1'b0)
+    if (apb.pready !== 1'b1 || apb.prdata !== ID_EXP || apb.pslverr !== 1'b0)
       fail("ID read held through reset");
     @(negedge clk);
     apb.psel    = 1'b0;
@@ -164,9 +164,9 @@
     logic [15:0] unmapped[8] = '{
       16'h044,
       16'h07C,
-      16'h0B0,
+      16'h0B4,
       16'h0FC,
-      16'h160,
+      16'h164,
       16'h200,
       16'h1000,
       16'hFFFC
@@ -179,11 +179,11 @@
       apb_write(unmapped[i], 32'hFFFF_FFFF, 4'hF, 1);
     end
     // Byte offsets are ignored
-    apb_expect(16'h002, 32'h4D52_0100);
+    apb_expect(16'h002, ID_EXP);
   endtask
 
   task automatic step_read_only();
-    logic [15:0] read_only[4] = '{A_ID, A_STATUS, A_FRAME_NEXT, A_RING_HEAD};
+    logic [15:0] read_only[5] = '{A_ID, A_STATUS, A_FRAME_NEXT, A_RING_HEAD, A_CNT_FORMAT_ERRORS};
     $display("-- writes to read-only registers");
     foreach (read_only[i]) begin
       apb_write(read_only[i], $urandom, 4'hF, 1);
@@ -191,7 +191,7 @@
     for (int a = A_CNT_FIRST; a <= A_CNT_LAST; a += 4) begin
       apb_write(16'(a), $urandom, 4'($urandom), 1);
     end
-    apb_expect(A_ID, 32'h4D52_0100);
+    apb_expect(A_ID, ID_EXP);
   endtask
 
   // Random values and strobes into every writable register, before any commit
@@ -209,7 +209,7 @@
       A_TBL_SEL,
       A_TBL_INDEX
     };
-    for (int a = A_N_TX; a <= A_DC_BASE1_HI; a += 4) rw.push_back(16'(a));
+    for (int a = A_N_TX; a <= A_LAST; a += 4) rw.push_back(16'(a));
     for (int round = 0; round < 6; round++) begin
       foreach (rw[i]) begin
         logic [31:0] value = $urandom;
@@ -359,7 +359,8 @@
     logic [31:0] rdata;
     case (kind)
       0, 1: apb_read(A_STATUS, rdata);
-      2: apb_read(16'(A_CNT_FIRST + 4 * $urandom_range(10, 0)), rdata);
+      2: apb_read($urandom_range(3, 0) == 0 ? A_CNT_FORMAT_ERRORS :
+                  16'(A_CNT_FIRST + 4 * $urandom_range(10, 0)), rdata);
       3: apb_write(16'(A_N_TX + 4 * $urandom_range(7, 4)), $urandom, 4'($urandom));
       4: apb_write(A_TABLE_SET, 32'($urandom_range(1, 0)), 4'hF);
       5: apb_write(A_CTRL, 32'h1, 4'hF);
@@ -562,7 +563,7 @@
     logic [31:0] rdata;
     $display("-- interrupt status, enable and W1C");
     apb_write(A_IRQ_STATUS, 32'h1F, 4'hF, 0);
-    apb_write(A_ERR_STATUS, 32'h1FF, 4'hF, 0);
+    apb_write(A_ERR_STATUS, ERR_ALL, 4'hF, 0);
     apb_write(A_IRQ_ENABLE, 32'h1F, 4'hF, 0);
     apb_expect(A_IRQ_STATUS, 32'h0);
 
@@ -590,7 +591,7 @@
     $display("-- W1C against events in the same cycle");
     for (int i = 0; i < 40; i++) begin
       fork
-        apb_write(i % 2 ? A_ERR_STATUS : A_IRQ_STATUS, 32'h1FF, 4'hF, 0);
+        apb_write(i % 2 ? A_ERR_STATUS : A_IRQ_STATUS, ERR_ALL, 4'hF, 0);
         begin
           wait_cycles(2);
           e = $bits(events_t)'({$urandom, $urandom});
@@ -641,6 +642,127 @@
     if (cfg.fstat[0].range_overflow_count !== 16'hFFFF)
       fail("range overflow count did not saturate");
     apb_write(A_IRQ_ENABLE, 32'h0, 4'hF, 0);
+  endtask
+
+  // Frames on alternating formats, two of them in flight, each checked
+  // against the format committed before it
+  task automatic step_cube_format();
+    bit   commit_before[8] = '{1, 0, 1, 1, 0, 1, 1, 1};
+    bit   format       [8] = '{1, 1, 0, 1, 1, 0, 1, 0};
+    int   first;
+    logic [31:0] rdata;
+    $display("-- cube format committed per frame, two frames in flight");
+    disarm();
+    wait_idle(5000);
+    first = m_frames;
+    stage_delay_max = '{60, 10, 120};
+    for (int i = 0; i < 8; i++) begin
+      if (commit_before[i]) begin
+        while (m_armed) @(negedge clk);
+        apb_write(A_CUBE_FORMAT, 32'hFFFF_FFFE | 32'(format[i]), 4'hF, 0);
+        apb_expect(A_CUBE_FORMAT, 32'(format[i]));
+        apb_write(A_CTRL, 32'h1, 4'hF, 0);
+        apb_write(A_CUBE_FORMAT, 32'(!format[i]), 4'hF, 1);
+        apb_expect(A_CUBE_FORMAT, 32'(format[i]));
+      end
+      run_frames(1, 0);
+      @(posedge clk);
+      #1;
+      if (cfg.ctx[(first+i)%2].cube_bfp !== format[i]) begin
+        fail($sformatf(
+             "frame %0d context format %0b, expected %0b",
+             first + i,
+             cfg.ctx[(first+i)%2].cube_bfp,
+             format[i]
+             ));
+      end
+    end
+    wait_idle(10000);
+    for (int i = 0; i < 8; i++) begin
+      if (f_ctx[first+i].cube_bfp !== format[i]) begin
+        fail($sformatf("frame %0d took format %0b, expected %0b", first + i,
+                       f_ctx[first+i].cube_bfp, format[i]));
+      end
+    end
+    stage_delay_max = '{30, 10, 60};
+
+    $display("-- cube format write in the admission cycle while armed");
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    admit_during_write(A_CUBE_FORMAT, 32'h1, 1);
+    wait_idle(5000);
+    apb_expect(A_CUBE_FORMAT, 32'h0);
+    if (f_ctx[m_frames-1].cube_bfp !== 1'b0) fail("format write in the admission cycle took effect");
+    apb_write(A_CUBE_FORMAT, 32'h1, 4'hE, 0);
+    apb_expect(A_CUBE_FORMAT, 32'h0);
+    apb_read(A_STATUS, rdata, 0);
+  endtask
+
+  // Format errors of tiles and snapshots, alone and in one cycle
+  task automatic step_format_errors();
+    events_t     e;
+    logic [31:0] count;
+    $display("-- format error counter, ERR_STATUS.FORMAT and frame status");
+    apb_write(A_IRQ_STATUS, 32'h1F, 4'hF, 0);
+    apb_write(A_ERR_STATUS, ERR_ALL, 4'hF, 0);
+    apb_read(A_CNT_FORMAT_ERRORS, count, 0);
+    if (cfg.fstat[0].format_error !== 1'b0 || cfg.fstat[1].format_error !== 1'b0)
+      fail("format error in the frame status before any event");
+
+    // Tile and snapshot in one cycle: both counted, one ERROR interrupt
+    e = '0;
+    e.tile_format_error = 1;
+    e.tile_format_error_slot = 1'b0;
+    e.snap_format_error = 1;
+    pulse_events(e);
+    count += 2;
+    apb_expect(A_CNT_FORMAT_ERRORS, count);
+    apb_expect(A_ERR_STATUS, 32'(1 << E_FORMAT));
+    apb_expect(A_IRQ_STATUS, 32'h8);
+    if (cfg.fstat[0].format_error !== 1'b1 || cfg.fstat[1].format_error !== 1'b0)
+      fail("tile format error of slot 0 not in the frame status of slot 0 alone");
+
+    // A snapshot format error while the bit is set: counted, no new interrupt
+    apb_write(A_IRQ_STATUS, 32'h8, 4'hF, 0);
+    e = '0;
+    e.snap_format_error = 1;
+    pulse_events(e);
+    count += 1;
+    apb_expect(A_CNT_FORMAT_ERRORS, count);
+    apb_expect(A_IRQ_STATUS, 32'h0);
+    if (cfg.fstat[1].format_error !== 1'b0) fail("snapshot format error set the frame status");
+
+    // A tile format error of slot 1 after a clear: bit and interrupt again
+    apb_write(A_ERR_STATUS, 32'(1 << E_FORMAT), 4'hF, 0);
+    apb_expect(A_ERR_STATUS, 32'h0);
+    e = '0;
+    e.tile_format_error = 1;
+    e.tile_format_error_slot = 1'b1;
+    pulse_events(e);
+    count += 1;
+    apb_expect(A_CNT_FORMAT_ERRORS, count);
+    apb_expect(A_ERR_STATUS, 32'(1 << E_FORMAT));
+    apb_expect(A_IRQ_STATUS, 32'h8);
+    if (cfg.fstat[1].format_error !== 1'b1) fail("tile format error of slot 1 not in its frame status");
+
+    // Both events in every cycle for a while
+    @(negedge clk);
+    ev_drive.tile_format_error = 1;
+    ev_drive.snap_format_error = 1;
+    repeat (37) begin
+      @(negedge clk);
+      ev_drive.tile_format_error_slot = 1'($urandom);
+    end
+    ev_drive = '0;
+    count += 74;
+    apb_expect(A_CNT_FORMAT_ERRORS, count);
+
+    // The next admission to each slot clears its flag
+    run_frames(2, 0);
+    wait_idle(5000);
+    if (cfg.fstat[0].format_error !== 1'b0 || cfg.fstat[1].format_error !== 1'b0)
+      fail("admission did not clear the format error of the frame status");
+    apb_write(A_IRQ_STATUS, 32'h1F, 4'hF, 0);
+    apb_write(A_ERR_STATUS, ERR_ALL, 4'hF, 0);
   endtask
 
   task automatic step_reset_traffic();
