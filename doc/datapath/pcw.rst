@@ -48,6 +48,8 @@ The record is built as follows.
      - range or Doppler overflow in the frame status of the frame's slot
    * - flag 5
      - tile read error in the frame status of the frame's slot
+   * - flag 6, format error
+     - ``format_error`` of the meta entry
 
 A record with a read error has az_index, az_frac, az_index2, el_beam, el_frac
 and beam_snr set to zero, whatever the results hold.
@@ -84,6 +86,8 @@ summary. Its fields are counted over the frame's records.
      - a record of the frame has ``capped`` set
    * - flag 7, snapshot read error
      - ``read_errors`` is not zero
+   * - flag 8, format error
+     - the frame status of the frame's slot shows a tile format error, or a record of the frame has flag 6 set
    * - range_sat, doppler_sat
      - the saturating overflow counts of the frame status
    * - read_errors

@@ -37,6 +37,7 @@ module mrs_pcw
   logic          [          15:0] read_errors_q;
   logic          [          15:0] failed_q;
   logic                           capped_q;
+  logic                           format_error_q;
   logic          [          15:0] total_q;
   logic          [          15:0] drops_q;
   logic                           frame_done_q;
@@ -94,21 +95,22 @@ module mrs_pcw
   assign two = dml1_in.requested && dml2_in.two && !meta_in.read_error;
 
   always_comb begin
-    record                      = '0;
-    record.frame                = frame_q;
-    record.seq                  = seq_q;
-    record.kind                 = KIND_RECORD;
-    record.range                = meta_in.det.range;
-    record.doppler              = meta_in.det.doppler;
-    record.count                = two ? 2'd2 : 2'd1;
-    record.flags[RF_EDGE]       = dml1_in.edge_hit && !two && !meta_in.read_error;
-    record.flags[RF_READ_ERROR] = meta_in.read_error;
-    record.flags[RF_REQUESTED]  = dml1_in.requested;
-    record.flags[RF_CAPPED]     = dml1_in.capped;
-    record.flags[RF_OVERFLOW]   = fstat.range_overflow || fstat.doppler_overflow;
-    record.flags[RF_TILE_ERROR] = fstat.tile_read_error;
-    record.cfar_snr             = meta_in.det.snr;
-    record.noise                = meta_in.det.noise;
+    record                        = '0;
+    record.frame                  = frame_q;
+    record.seq                    = seq_q;
+    record.kind                   = KIND_RECORD;
+    record.range                  = meta_in.det.range;
+    record.doppler                = meta_in.det.doppler;
+    record.count                  = two ? 2'd2 : 2'd1;
+    record.flags[RF_EDGE]         = dml1_in.edge_hit && !two && !meta_in.read_error;
+    record.flags[RF_READ_ERROR]   = meta_in.read_error;
+    record.flags[RF_REQUESTED]    = dml1_in.requested;
+    record.flags[RF_CAPPED]       = dml1_in.capped;
+    record.flags[RF_OVERFLOW]     = fstat.range_overflow || fstat.doppler_overflow;
+    record.flags[RF_TILE_ERROR]   = fstat.tile_read_error;
+    record.flags[RF_FORMAT_ERROR] = meta_in.format_error;
+    record.cfar_snr               = meta_in.det.snr;
+    record.noise                  = meta_in.det.noise;
     if (!meta_in.read_error) begin
       record.el_beam  = bf_in.el_beam;
       record.el_frac  = bf_in.el_frac;
@@ -144,6 +146,7 @@ module mrs_pcw
     summary.flags[SF_LIST_OVERFLOW]    = (drops_q != '0);
     summary.flags[SF_CAPPED]           = capped_q;
     summary.flags[SF_READ_ERROR]       = (read_errors_q != '0);
+    summary.format_error               = fstat.format_error || format_error_q;
     summary.range_overflow_count       = fstat.range_overflow_count;
     summary.doppler_overflow_count     = fstat.doppler_overflow_count;
     summary.read_errors                = read_errors_q;
@@ -183,34 +186,37 @@ module mrs_pcw
   // Frame tallies
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_q       <= '0;
-      slot_q        <= 1'b0;
-      aborted_q     <= 1'b0;
-      seq_q         <= '0;
-      requests_q    <= '0;
-      read_errors_q <= '0;
-      failed_q      <= '0;
-      capped_q      <= 1'b0;
-      total_q       <= '0;
-      drops_q       <= '0;
+      frame_q        <= '0;
+      slot_q         <= 1'b0;
+      aborted_q      <= 1'b0;
+      seq_q          <= '0;
+      requests_q     <= '0;
+      read_errors_q  <= '0;
+      failed_q       <= '0;
+      capped_q       <= 1'b0;
+      format_error_q <= 1'b0;
+      total_q        <= '0;
+      drops_q        <= '0;
     end else begin
       if ((state_q == PCW_IDLE) && angle_stage.start) begin
-        frame_q       <= angle_stage.frame;
-        slot_q        <= angle_stage.slot;
-        aborted_q     <= angle_stage.aborted;
-        seq_q         <= '0;
-        requests_q    <= '0;
-        read_errors_q <= '0;
-        failed_q      <= '0;
-        capped_q      <= 1'b0;
-        total_q       <= '0;
-        drops_q       <= '0;
+        frame_q        <= angle_stage.frame;
+        slot_q         <= angle_stage.slot;
+        aborted_q      <= angle_stage.aborted;
+        seq_q          <= '0;
+        requests_q     <= '0;
+        read_errors_q  <= '0;
+        failed_q       <= '0;
+        capped_q       <= 1'b0;
+        format_error_q <= 1'b0;
+        total_q        <= '0;
+        drops_q        <= '0;
       end else begin
         if (take_record) begin
-          seq_q         <= seq_q + 1'b1;
-          requests_q    <= requests_q + SEQ_W'(dml1_in.requested);
-          read_errors_q <= read_errors_q + 16'(meta_in.read_error);
-          capped_q      <= capped_q || dml1_in.capped;
+          seq_q          <= seq_q + 1'b1;
+          requests_q     <= requests_q + SEQ_W'(dml1_in.requested);
+          read_errors_q  <= read_errors_q + 16'(meta_in.read_error);
+          capped_q       <= capped_q || dml1_in.capped;
+          format_error_q <= format_error_q || meta_in.format_error;
         end
         if (take_end) begin
           total_q <= meta_in.total;

@@ -20,14 +20,18 @@ bind mrs_pcw_ring mrs_pcw_ring_chk u_ring_chk (
 );
 
 bind mrs_pcw mrs_pcw_chk u_pcw_chk (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .idle      (state_q == PCW_IDLE),
-  .records   (state_q == PCW_RECORDS),
-  .start     (angle_stage.start),
-  .done      (angle_stage.done),
-  .meta_ready(meta.ready),
-  .bf_ready  (bf_res.ready),
-  .dml1_ready(dml1_res.ready),
-  .dml2_ready(dml2_res.ready)
+  .clk              (clk),
+  .rst_n            (rst_n),
+  .idle             (state_q == PCW_IDLE),
+  .records          (state_q == PCW_RECORDS),
+  .start            (angle_stage.start),
+  .done             (angle_stage.done),
+  .meta_ready       (meta.ready),
+  .bf_ready         (bf_res.ready),
+  .dml1_ready       (dml1_res.ready),
+  .dml2_ready       (dml2_res.ready),
+  .meta_valid       (meta.valid),
+  .meta_end         (meta_in.is_end),
+  .meta_read_error  (meta_in.read_error),
+  .meta_format_error(meta_in.format_error)
 );

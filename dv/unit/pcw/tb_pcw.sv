@@ -72,6 +72,7 @@ module tb_pcw;
     logic [8:0]  snr;
     logic [15:0] noise;
     bit          read_error;
+    bit          format_error;
     logic [2:0]  el_beam;
     logic [7:0]  el_frac;
     logic [8:0]  beam_snr;
@@ -123,6 +124,7 @@ module tb_pcw;
     flags[3] = d.capped;
     flags[4] = f.fstat.range_overflow || f.fstat.doppler_overflow;
     flags[5] = f.fstat.tile_read_error;
+    flags[6] = d.format_error;
     e[63:56] = flags;
     if (!d.read_error) begin
       e[71:64]   = two ? d.index_a : d.index;
@@ -143,11 +145,13 @@ module tb_pcw;
     int requests = 0;
     int read_errors = 0;
     bit capped = 0;
-    logic [7:0] flags = '0;
+    bit format_error = f.fstat.format_error;
+    logic [8:0] flags = '0;
     foreach (f.dets[i]) begin
       requests += f.dets[i].requested;
       read_errors += f.dets[i].read_error;
       capped |= f.dets[i].capped;
+      format_error |= f.dets[i].format_error;
     end
     flags[0] = f.aborted || f.fstat.aborted;
     flags[1] = f.fstat.tile_read_error;
@@ -157,6 +161,7 @@ module tb_pcw;
     flags[5] = f.drops != 0;
     flags[6] = capped;
     flags[7] = read_errors != 0;
+    flags[8] = format_error;
     e[15:0] = 16'(f.frame);
     e[28:16] = 13'(n);
     e[31:30] = 2'd2;
@@ -165,7 +170,7 @@ module tb_pcw;
     e[79:64] = 16'(f.drops);
     e[95:80] = 16'(failed);
     e[108:96] = 13'(requests);
-    e[119:112] = flags;
+    e[120:112] = flags;
     e[143:128] = f.fstat.range_overflow_count;
     e[159:144] = f.fstat.doppler_overflow_count;
     e[175:160] = 16'(read_errors);
@@ -180,7 +185,7 @@ module tb_pcw;
   // evaluated a draw in the unselected arm of a conditional operator, and the
   // coverage build did not, so the stimulus of a seed depended on the build.
   localparam int FRAME_DRAWS = 7;
-  localparam int DET_DRAWS = 17;
+  localparam int DET_DRAWS = 18;
 
   // Draws of make_frame alone, without the abort and size picks of run_frames
   localparam int MAKE_DRAWS = FRAME_DRAWS - 2;
@@ -209,11 +214,14 @@ module tb_pcw;
   function automatic det_t random_det();
     det_t d;
     int unsigned capped_pick;
+    int unsigned format_pick;
     d.range_bin = 8'($urandom);
     d.doppler = 7'($urandom);
     d.snr = 9'($urandom);
     d.noise = 16'($urandom);
     d.read_error = $urandom_range(99, 0) < pct_read_error;
+    format_pick = $urandom_range(1, 0);
+    d.format_error = d.read_error && format_pick == 1;
     d.el_beam = 3'($urandom);
     d.el_frac = 8'($urandom);
     d.beam_snr = 9'($urandom);
@@ -257,6 +265,7 @@ module tb_pcw;
       m.det.snr = d.snr;
       m.det.noise = d.noise;
       m.read_error = d.read_error;
+      m.format_error = d.format_error;
       m.total = 16'($urandom);
       m.drops = 16'($urandom);
       meta_q.push_back(m);
@@ -529,6 +538,9 @@ module tb_pcw;
   int     cov_aborted = 0;
   int     cov_failed = 0;
   int     cov_drops = 0;
+  int     cov_format_records = 0;
+  int     cov_format_from_records = 0;
+  int     cov_format_from_fstat = 0;
 
   // Records whose inputs the writer has taken, and records it has issued
   int     records_taken = 0;
@@ -630,7 +642,10 @@ module tb_pcw;
               cov_edges += e.data[56];
               cov_read_errors += e.data[57];
               cov_capped += e.data[59];
+              cov_format_records += e.data[62];
             end else begin
+              cov_format_from_fstat += e.data[120] && frames[e.frame_index].fstat.format_error;
+              cov_format_from_records += e.data[120] && !frames[e.frame_index].fstat.format_error;
               cov_aborted += e.data[112];
               cov_failed += (e.data[95:80] != 0);
               cov_drops += e.data[117];
@@ -859,6 +874,19 @@ module tb_pcw;
       frame_number++;
     end
 
+    $display("-- format errors from the records and from the frame status");
+    for (int i = 0; i < 4; i++) begin
+      frame_t f;
+      f = make_frame(frame_number, 6, 0);
+      f.fstat.format_error = (i == 1 || i == 3);
+      foreach (f.dets[k]) begin
+        f.dets[k].read_error   = (i >= 2 && k == 3) || (k == 5);
+        f.dets[k].format_error = (i >= 2 && k == 3);
+      end
+      run_frame(f);
+      frame_number++;
+    end
+
     $display("-- pipelined writes");
     cfg.coal_count = 16'd1;
     cfg.coal_timeout = '0;
@@ -891,8 +919,12 @@ module tb_pcw;
     $display(
       "coverage: pairs %0d, edges %0d, read errors %0d, capped %0d, aborted frames %0d, summaries with failed writes %0d, with drops %0d",
       cov_pairs, cov_edges, cov_read_errors, cov_capped, cov_aborted, cov_failed, cov_drops);
+    $display(
+      "coverage: format error records %0d, summaries flagged by records %0d, by the frame status %0d",
+      cov_format_records, cov_format_from_records, cov_format_from_fstat);
     if (cov_pairs == 0 || cov_edges == 0 || cov_read_errors == 0 || cov_capped == 0 ||
-        cov_aborted == 0 || cov_failed == 0 || cov_drops == 0) begin
+        cov_aborted == 0 || cov_failed == 0 || cov_drops == 0 || cov_format_records == 0 ||
+        cov_format_from_records == 0 || cov_format_from_fstat == 0) begin
       fail("a required case was not reached");
     end
     if (errors != 0) begin
