@@ -72,7 +72,6 @@ module mrs_ctrl_regs
     value.intf_enable        = 1'b0;
     value.intf_threshold     = 32'hFFFF_FFFF;
     value.intf_taper         = 4'd0;
-    value.cube_bfp           = 1'b0;
     return value;
   endfunction
 
