@@ -70,21 +70,25 @@ For every detection in list order the unit sends:
   and ``dml_elem``, with ``last`` on element 71 and the detection's
   ``read_error`` and CFAR ``noise`` on every element,
 - one ``mrs_meta_t`` with ``is_end`` = 0, the list entry (``mrs_det_t``), the
-  ``read_error`` flag, and ``total`` and ``drops`` zero.
+  ``read_error`` and ``format_error`` flags, and ``total`` and ``drops`` zero.
 
 The two element streams carry identical data, and each consumer has its own
 ``ready``, so one of them can run ahead of the other by the depth of its
 buffer. After the last detection's elements have been taken by both consumers,
 the unit sends one ``mrs_meta_t`` end marker with ``is_end`` = 1, ``det`` zero,
-``read_error`` = 0 and the ``total`` and ``drops`` of the list's end marker. An
-aborted frame's list holds only the end marker, so its meta stream is only that
-end marker.
+``read_error`` and ``format_error`` = 0 and the ``total`` and ``drops`` of the
+list's end marker. An aborted frame's list holds only the end marker, so its
+meta stream is only that end marker.
 
 Throughput
 ~~~~~~~~~~
 
 The unit keeps up to 16 snapshot reads in flight and issues a read only when it
-has reserved a landing slot for all 24 beats. Calibration produces one element
-per cycle, so with both consumers ready a detection takes 72 cycles once its
-snapshot has landed. This sustains one detection every 256 cycles with memory
-latencies of 80 to 120 cycles.
+has reserved a landing slot for every beat of the snapshot. A slot holds the 24
+beats of a 16-bit snapshot or the decoded channels of 12 BFP blocks. The format
+and ``N_TX`` are taken from the context of the frame's slot when the angle stage
+starts. BFP blocks are decoded as they arrive, so a BFP snapshot has landed two
+cycles after its last beat. Calibration produces one element per cycle, so with
+both consumers ready a detection takes 72 cycles once its snapshot has landed.
+This sustains one detection every 256 cycles with memory latencies of 80 to 120
+cycles in both formats.

@@ -9,8 +9,9 @@ module mrs_snap
   localparam int unsigned ELEMS = N_AZ + N_EL,
   localparam int unsigned ELEM_W = $clog2(ELEMS),
   localparam int unsigned BEAT_W = $clog2(SNAP_BEATS),
-  localparam int unsigned LAND_DEPTH = SLOTS * SNAP_BEATS,
-  localparam int unsigned LAND_ADDR_W = $clog2(LAND_DEPTH),
+  localparam int unsigned GROUP_W = $clog2(BFP_GROUPS_MAX + 1),
+  localparam int unsigned GROUP_SHIFT = $clog2(BFP_GROUP_SLOTS),
+  localparam int unsigned GROUP_CH_SHIFT = $clog2(N_RX * BFP_GROUP_SLOTS),
   localparam int unsigned MAP_DEPTH = 2 * ELEMS,
   localparam int unsigned MAP_ADDR_W = $clog2(MAP_DEPTH),
   localparam int unsigned CAL_DEPTH = 2 * N_CH,
@@ -46,9 +47,20 @@ module mrs_snap
     logic [NCI_W-1:0]  noise;
   } side_t;
 
+  // Beat of a BFP snapshot through the decoder
+  typedef struct packed {
+    logic [SLOT_W-1:0] slot;
+    logic [TX_W-1:0]   index;
+    logic              last;
+    logic              error;
+  } block_tag_t;
+
   // Frame context
   logic                            cube_slot_q;
   logic                            table_set_q;
+  logic                            bfp_q;
+  logic          [    GROUP_W-1:0] groups_q;
+  logic          [         TX_W:0] start_n_tx;
 
   // List intake and request
   mrs_det_msg_t                    det_msg;
@@ -61,15 +73,30 @@ module mrs_snap
   logic          [     SLOT_W-1:0] issue_ptr_q;
   logic          [     SLOT_W-1:0] read_ptr_q;
   logic          [ SLOT_CNT_W-1:0] in_flight_q;
-  mrs_det_t                        slot_det_q         [      SLOTS];
+  mrs_det_t                        slot_det_q           [      SLOTS];
   logic          [      SLOTS-1:0] slot_landed_q;
   logic          [      SLOTS-1:0] slot_error_q;
+  logic          [      SLOTS-1:0] slot_format_q;
   logic          [     BEAT_W-1:0] beat_q;
   logic                            beat_error_q;
+  logic                            beat_format_q;
+  logic                            raw_valid;
+  logic                            land_valid;
   logic                            land_last;
+  logic          [     SLOT_W-1:0] land_slot;
   logic                            land_error;
-  logic          [LAND_ADDR_W-1:0] land_waddr;
+  logic                            land_format;
   logic                            read_error_event_q;
+  logic                            format_event_q;
+
+  // Decoder
+  logic                            dec_in_valid;
+  logic                            dec_in_ready;
+  block_tag_t                      dec_in_tag;
+  logic                            dec_out_valid;
+  mrs_cplx16_t   [       N_RX-1:0] dec_out_sample;
+  logic                            dec_out_format_error;
+  block_tag_t                      dec_out_tag;
 
   // Readout
   logic          [     ELEM_W-1:0] elem_q;
@@ -91,12 +118,14 @@ module mrs_snap
   logic          [     LANE_W-1:0] r2_lane_q;
   logic                            r2_zero_q;
   logic          [CAL_LATENCY-1:0] cal_valid_q;
-  side_t                           cal_side_q         [CAL_LATENCY];
+  side_t                           cal_side_q           [CAL_LATENCY];
   logic          [       CH_W-1:0] channel;
   logic                            channel_ok;
+  logic                            channel_read;
+  logic                            unread_group;
+  logic          [     BEAT_W-1:0] land_rpos;
   logic          [ MAP_ADDR_W-1:0] map_raddr;
   logic          [       CH_W-1:0] map_rdata;
-  logic          [LAND_ADDR_W-1:0] land_raddr;
   logic          [ AXI_DATA_W-1:0] land_rdata;
   logic          [ CAL_ADDR_W-1:0] cal_raddr;
   logic          [COEF_WORD_W-1:0] cal_rdata;
@@ -130,14 +159,20 @@ module mrs_snap
   logic          [  DET_CNT_W-1:0] end_drops_q;
   logic                            end_push;
 
-  // Latch the cube slot and table set of the frame
+  // Latch the cube slot, table set and cube format of the frame
+  assign start_n_tx = {1'b0, cfg.ctx[angle_stage.slot].n_tx};
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cube_slot_q <= 1'b0;
       table_set_q <= 1'b0;
+      bfp_q       <= 1'b0;
+      groups_q    <= '0;
     end else if (angle_stage.start) begin
       cube_slot_q <= angle_stage.slot;
       table_set_q <= cfg.ctx[angle_stage.slot].table_set;
+      bfp_q <= cfg.ctx[angle_stage.slot].cube_bfp;
+      groups_q    <= GROUP_W'((start_n_tx + (TX_W + 1)'(BFP_GROUP_SLOTS - 1)) >> GROUP_SHIFT);
     end
   end
 
@@ -190,62 +225,107 @@ module mrs_snap
     end
   end
 
-  // Land the beats of each snapshot in its slot
-  assign land_last = snap_rd.data_valid && snap_rd.data_last;
-  assign land_error = beat_error_q || snap_rd.data_error;
-  assign land_waddr = LAND_ADDR_W'(snap_rd.data_tag) * LAND_ADDR_W'(SNAP_BEATS)
-                    + LAND_ADDR_W'(beat_q);
-
+  // Count the beats of the snapshot that is arriving
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      beat_q       <= '0;
-      beat_error_q <= 1'b0;
+      beat_q <= '0;
     end else if (snap_rd.data_valid) begin
-      beat_q       <= snap_rd.data_last ? '0 : beat_q + 1'b1;
-      beat_error_q <= snap_rd.data_last ? 1'b0 : land_error;
+      beat_q <= snap_rd.data_last ? '0 : beat_q + 1'b1;
     end
   end
 
-  mrs_ram_1r1w #(
-    .DEPTH(LAND_DEPTH),
-    .WIDTH(AXI_DATA_W)
-  ) u_land (
-    .clk  (clk),
-    .we   (snap_rd.data_valid),
-    .waddr(land_waddr),
-    .wdata(snap_rd.data),
-    .re   (r1_valid_q),
-    .raddr(land_raddr),
-    .rdata(land_rdata)
+  // Decode the blocks of a BFP snapshot
+  assign raw_valid        = snap_rd.data_valid && !bfp_q;
+  assign dec_in_valid     = snap_rd.data_valid && bfp_q;
+  assign dec_in_tag.slot  = snap_rd.data_tag;
+  assign dec_in_tag.index = TX_W'(beat_q);
+  assign dec_in_tag.last  = snap_rd.data_last;
+  assign dec_in_tag.error = snap_rd.data_error;
+
+  mrs_bfp_dec #(
+    .TAG_W($bits(block_tag_t))
+  ) u_dec (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (dec_in_valid),
+    .in_ready        (dec_in_ready),
+    .in_block        (snap_rd.data),
+    .in_tag          (dec_in_tag),
+    .out_valid       (dec_out_valid),
+    .out_ready       (1'b1),
+    .out_sample      (dec_out_sample),
+    .out_format_error(dec_out_format_error),
+    .out_tag         (dec_out_tag)
   );
 
-  // Track landed slots and their read errors
+  // Land 16-bit beats as they arrive and BFP beats once decoded. The exponent
+  // of a beat answered with an error is not checked.
+  assign land_valid = raw_valid || dec_out_valid;
+  assign land_last = raw_valid ? snap_rd.data_last : dec_out_valid && dec_out_tag.last;
+  assign land_slot = raw_valid ? snap_rd.data_tag : dec_out_tag.slot;
+  assign land_format = dec_out_valid && dec_out_format_error && !dec_out_tag.error;
+  assign land_error  = beat_error_q || land_format
+                    || (raw_valid ? snap_rd.data_error : dec_out_valid && dec_out_tag.error);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beat_error_q  <= 1'b0;
+      beat_format_q <= 1'b0;
+    end else if (land_valid) begin
+      beat_error_q  <= land_last ? 1'b0 : land_error;
+      beat_format_q <= land_last ? 1'b0 : beat_format_q || land_format;
+    end
+  end
+
+  mrs_snap_land #(
+    .SLOTS(SLOTS)
+  ) u_land (
+    .clk        (clk),
+    .raw_valid  (raw_valid),
+    .raw_slot   (snap_rd.data_tag),
+    .raw_pos    (beat_q),
+    .raw_data   (snap_rd.data),
+    .block_valid(dec_out_valid),
+    .block_slot (dec_out_tag.slot),
+    .block_index(dec_out_tag.index),
+    .block_data (dec_out_sample),
+    .read       (channel_read),
+    .read_slot  (r1_slot_q),
+    .read_pos   (land_rpos),
+    .read_data  (land_rdata)
+  );
+
+  // Track landed slots and their read and format errors
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_landed_q <= '0;
       slot_error_q  <= '0;
+      slot_format_q <= '0;
     end else begin
       if (free) begin
         slot_landed_q[free_slot] <= 1'b0;
       end
       if (land_last) begin
-        slot_landed_q[snap_rd.data_tag] <= 1'b1;
-        slot_error_q[snap_rd.data_tag]  <= land_error;
+        slot_landed_q[land_slot] <= 1'b1;
+        slot_error_q[land_slot]  <= land_error;
+        slot_format_q[land_slot] <= beat_format_q || land_format;
       end
     end
   end
 
-  // Raise one event per failed snapshot
+  // Raise one event per failed snapshot, and one more for a format error
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       read_error_event_q <= 1'b0;
+      format_event_q     <= 1'b0;
     end else begin
       read_error_event_q <= land_last && land_error;
+      format_event_q     <= land_last && (beat_format_q || land_format);
     end
   end
 
   assign evt.snap_read_error = read_error_event_q;
-  assign evt.snap_format_error = 1'b0;
+  assign evt.snap_format_error = format_event_q;
 
   // Issue one element per cycle from the oldest landed slot
   assign head_landed = slot_landed_q[read_ptr_q];
@@ -304,8 +384,11 @@ module mrs_snap
   // Read the channel's beat and coefficient
   assign channel = map_rdata;
   assign channel_ok = (channel < CH_W'(N_CH));
-  assign land_raddr = LAND_ADDR_W'(r1_slot_q) * LAND_ADDR_W'(SNAP_BEATS)
-                    + (channel_ok ? LAND_ADDR_W'(channel[CH_W-1:LANE_W]) : '0);
+  assign channel_read = r1_valid_q;
+
+  // Channels of BFP groups that were not read are zero
+  assign unread_group = bfp_q && ((channel >> GROUP_CH_SHIFT) >= CH_W'(groups_q));
+  assign land_rpos = channel_ok ? BEAT_W'(channel[CH_W-1:LANE_W]) : '0;
   assign cal_raddr  = (table_set_q ? CAL_ADDR_W'(N_CH) : '0)
                     + (channel_ok ? CAL_ADDR_W'(channel) : '0);
 
@@ -335,7 +418,7 @@ module mrs_snap
       r2_slot_q <= r1_slot_q;
       r2_side_q <= r1_side_q;
       r2_lane_q <= channel[LANE_W-1:0];
-      r2_zero_q <= !channel_ok || r1_side_q.read_error;
+      r2_zero_q <= !channel_ok || r1_side_q.read_error || unread_group;
     end
   end
 
@@ -447,8 +530,9 @@ module mrs_snap
       meta_in.total  = end_total_q;
       meta_in.drops  = end_drops_q;
     end else begin
-      meta_in.det        = slot_det_q[read_ptr_q];
-      meta_in.read_error = slot_error_q[read_ptr_q];
+      meta_in.det          = slot_det_q[read_ptr_q];
+      meta_in.read_error   = slot_error_q[read_ptr_q];
+      meta_in.format_error = slot_format_q[read_ptr_q];
     end
   end
 
@@ -469,9 +553,9 @@ module mrs_snap
     .count    (meta_count)
   );
 
-  // The element buffers cannot overflow because of the credit, and the meta
-  // buffer is checked through its ready
-  assign unused_fifo_state = ^{bf_in_ready, dml_in_ready, meta_count};
+  // The element buffers cannot overflow because of the credit, the meta buffer
+  // is checked through its ready, and the decoder is never stalled
+  assign unused_fifo_state = ^{bf_in_ready, dml_in_ready, meta_count, dec_in_ready};
 
   // Write the channel map and calibration tables
   assign map_we = tbl.wr && (tbl.id == TBL_CHANNEL_MAP) && (tbl.index < TBL_INDEX_W'(ELEMS));

@@ -7,42 +7,57 @@ module mrs_snap_chk
   parameter int unsigned SLOT_W = 4,
   parameter int unsigned SLOT_CNT_W = 5,
   parameter int unsigned BEAT_W = 5,
+  parameter int unsigned GROUP_W = 2,
   parameter int unsigned ELEM_FIFO_DEPTH = 16,
   parameter int unsigned ELEM_CNT_W = 5
 ) (
-  input logic                          clk,
-  input logic                          rst_n,
-  input logic                          angle_start,
-  input logic                          angle_aborted,
-  input logic                          det_valid,
-  input logic                          det_ready,
-  input mrs_det_msg_t                  det_msg,
-  input logic                          req_valid,
-  input logic                          req_ready,
-  input mrs_mreq_t                     req,
-  input logic                          data_valid,
-  input logic                          data_last,
-  input logic         [    SLOT_W-1:0] data_tag,
-  input logic         [    BEAT_W-1:0] beat,
-  input logic         [SLOT_CNT_W-1:0] in_flight,
-  input logic         [     SLOTS-1:0] slot_landed,
-  input logic                          free,
-  input logic         [    SLOT_W-1:0] free_slot,
-  input logic                          push,
-  input logic                          bf_in_ready,
-  input logic                          dml_in_ready,
-  input logic         [ELEM_CNT_W-1:0] bf_used,
-  input logic         [ELEM_CNT_W-1:0] dml_used,
-  input logic                          meta_push,
-  input logic                          meta_in_ready,
-  input logic                          end_push,
-  input logic                          end_pending
+  input logic                       clk,
+  input logic                       rst_n,
+  input logic                       angle_start,
+  input logic                       angle_aborted,
+  input logic                       det_valid,
+  input logic                       det_ready,
+  input logic                       det_end,
+  input logic                       req_valid,
+  input logic                       req_ready,
+  input mrs_mreq_t                  req,
+  input logic                       data_valid,
+  input logic                       data_last,
+  input logic      [    SLOT_W-1:0] data_tag,
+  input logic      [    BEAT_W-1:0] beat,
+  input logic      [SLOT_CNT_W-1:0] in_flight,
+  input logic      [     SLOTS-1:0] slot_landed,
+  input logic                       free,
+  input logic      [    SLOT_W-1:0] free_slot,
+  input logic                       push,
+  input logic                       bf_in_ready,
+  input logic                       dml_in_ready,
+  input logic      [ELEM_CNT_W-1:0] bf_used,
+  input logic      [ELEM_CNT_W-1:0] dml_used,
+  input logic                       meta_push,
+  input logic                       meta_in_ready,
+  input logic                       end_push,
+  input logic                       end_pending,
+  input logic                       bfp,
+  input logic      [   GROUP_W-1:0] groups,
+  input logic                       raw_valid,
+  input logic                       dec_in_valid,
+  input logic                       dec_in_ready,
+  input logic      [      TX_W-1:0] dec_in_index,
+  input logic                       dec_out_valid,
+  input logic      [      TX_W-1:0] dec_out_index,
+  input logic                       read_error_event,
+  input logic                       format_event
 );
 
   logic [    SLOT_W-1:0] req_tag_q;
   logic [    SLOT_W-1:0] land_tag_q;
   logic [SLOT_CNT_W-1:0] awaiting_q;
   logic                  aborted_q;
+  logic [    BEAT_W-1:0] frame_beats;
+
+  // Beats of a snapshot in the frame's format
+  assign frame_beats = bfp ? BEAT_W'({groups, 2'b00}) : BEAT_W'(SNAP_BEATS);
 
   // Expected tags of requests and landings, both in list order
   always_ff @(posedge clk) begin
@@ -75,7 +90,7 @@ module mrs_snap_chk
 
   a_aborted_list :
   assert property (@(posedge clk) disable iff (!rst_n)
-    det_valid && det_ready && aborted_q |-> det_msg.is_end);
+    det_valid && det_ready && aborted_q |-> det_end);
 
   // Reserved slots stay within the landing buffer
   a_in_flight :
@@ -97,7 +112,35 @@ module mrs_snap_chk
   assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> data_tag == land_tag_q);
   a_data_beats :
   assert property (@(posedge clk) disable iff (!rst_n)
-    data_valid |-> data_last == (beat == BEAT_W'(SNAP_BEATS - 1)));
+    data_valid |-> data_last == (beat == frame_beats - 1'b1));
+
+  // A BFP frame reads one to three whole groups of four blocks
+  a_groups :
+  assert property (@(posedge clk) disable iff (!rst_n) bfp |-> groups != '0);
+
+  // BFP beats go through the decoder, which never stalls them, and 16-bit beats
+  // land directly
+  a_dec_format :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_in_valid |-> bfp && data_valid && !raw_valid);
+  a_dec_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) dec_in_valid |-> dec_in_ready);
+  a_raw_format :
+  assert property (@(posedge clk) disable iff (!rst_n) raw_valid |-> !bfp && data_valid);
+  a_land_one :
+  assert property (@(posedge clk) disable iff (!rst_n) !(raw_valid && dec_out_valid));
+
+  // No block past the frame's read groups is decoded or landed
+  a_dec_in_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_in_valid |-> 32'(dec_in_index) < 32'(BFP_GROUP_SLOTS) * 32'(groups));
+  a_dec_out_groups :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dec_out_valid |-> bfp && 32'(dec_out_index) < 32'(BFP_GROUP_SLOTS) * 32'(groups));
+
+  // A format error is also a read error of its snapshot
+  a_format_read_error :
+  assert property (@(posedge clk) disable iff (!rst_n) format_event |-> read_error_event);
 
   // A slot is released only after it has landed
   a_free_landed :

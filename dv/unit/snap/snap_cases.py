@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Frames, snapshots and expected elements for the snapshot fetch unit test."""
 
+import ctypes
 import json
 import os
 import random
@@ -10,6 +11,135 @@ import snap_model as model
 
 BEATS = 24
 FULL = 0x8000
+PAGE = 4096
+BEAT_BYTES = 32
+BFP_SNAP_BYTES = 384
+BLOCK_WORDS = 8
+GROUP_SLOTS = 4
+
+
+class Library:
+    """BFP decoder and calibration of the reference model, through ctypes."""
+
+    def __init__(self, path):
+        self.lib = ctypes.CDLL(path)
+        words = ctypes.POINTER(ctypes.c_uint32)
+        shorts = ctypes.POINTER(ctypes.c_int16)
+        ints = ctypes.POINTER(ctypes.c_int32)
+        self.lib.mrs_bfp_decode.argtypes = [words, shorts, shorts]
+        self.lib.mrs_bfp_decode.restype = ctypes.c_int
+        self.lib.mrs_bfp_encode.argtypes = [shorts, shorts, words]
+        self.lib.mrs_bfp_encode.restype = None
+        self.lib.mrs_snap_calibrate.argtypes = [words, words, words, ints, ints]
+        self.lib.mrs_snap_calibrate.restype = None
+
+    def decode(self, block):
+        i = (ctypes.c_int16 * model.N_RX)()
+        q = (ctypes.c_int16 * model.N_RX)()
+        error = self.lib.mrs_bfp_decode((ctypes.c_uint32 * BLOCK_WORDS)(*block), i, q)
+        return error, [(i[x] & 0xFFFF) | (q[x] & 0xFFFF) << 16 for x in range(model.N_RX)]
+
+    def encode(self, samples):
+        i = (ctypes.c_int16 * model.N_RX)(*[v[0] for v in samples])
+        q = (ctypes.c_int16 * model.N_RX)(*[v[1] for v in samples])
+        block = (ctypes.c_uint32 * BLOCK_WORDS)()
+        self.lib.mrs_bfp_encode(i, q, block)
+        return list(block)
+
+    def calibrate(self, tables, table_set, snapshot):
+        out_i = (ctypes.c_int32 * model.ELEMS)()
+        out_q = (ctypes.c_int32 * model.ELEMS)()
+        self.lib.mrs_snap_calibrate(
+            (ctypes.c_uint32 * model.ELEMS)(*tables.channel_map[table_set]),
+            (ctypes.c_uint32 * model.N_CH)(*tables.cal[table_set]),
+            (ctypes.c_uint32 * model.N_CH)(*snapshot), out_i, out_q)
+        return [(out_i[m], out_q[m]) for m in range(model.ELEMS)]
+
+
+def bfp_beats(n_tx):
+    return GROUP_SLOTS * ((n_tx + GROUP_SLOTS - 1) // GROUP_SLOTS)
+
+
+def first_burst(cell, beats):
+    """Beats before the 4 KB boundary inside the snapshot, or 0 for one burst."""
+    offset = cell * BFP_SNAP_BYTES % PAGE
+    if offset + beats * BEAT_BYTES <= PAGE:
+        return 0
+    return (PAGE - offset) // BEAT_BYTES
+
+
+def random_block(rng, reserved, extreme):
+    """A block with any exponent from 0 to 9, scale and mantissas."""
+    if extreme:
+        exp, frac = rng.choice([(9, 7), (9, 6), (8, 7), (0, 0)])
+        mants = [rng.choice([-64, 63, -63]) for _ in range(2 * model.N_RX)]
+    else:
+        exp, frac = rng.randrange(10), rng.randrange(8)
+        mants = [rng.randrange(-64, 64) for _ in range(2 * model.N_RX)]
+    bits = exp | frac << 4 | (rng.getrandbits(25) << 7 if reserved else 0)
+    for k, m in enumerate(mants):
+        bits |= (m & 0x7F) << (32 + 7 * k)
+    return [bits >> (32 * w) & 0xFFFFFFFF for w in range(BLOCK_WORDS)]
+
+
+def encoded_block(rng, lib):
+    """A block that the reference encoder made from 16 random samples."""
+    scale = rng.randrange(16)
+    limit = 1 << scale
+    samples = [(max(-FULL, min(FULL - 1, rng.randrange(-limit, limit))),
+                max(-FULL, min(FULL - 1, rng.randrange(-limit, limit)))) for _ in range(model.N_RX)]
+    return lib.encode(samples)
+
+
+def snapshot_blocks(rng, lib, beats, frame):
+    blocks = []
+    for _ in range(beats):
+        kind = rng.randrange(8)
+        if kind == 0:
+            blocks.append([0] * BLOCK_WORDS)
+        elif kind <= 2:
+            block = encoded_block(rng, lib)
+            if frame.get("reserved"):
+                block[0] |= rng.getrandbits(25) << 7
+            blocks.append(block)
+        else:
+            blocks.append(random_block(rng, frame.get("reserved", False), frame.get("extremes", False)))
+    return blocks
+
+
+def bfp_errors(rng, kind, beats, split):
+    """Error response beats, and the beats given an exponent above 9."""
+    if kind is None:
+        return (-1, -1), []
+    if kind == "first":
+        return ((0, split - 1) if split else (0, beats - 1)), []
+    if kind == "second":
+        return ((split, beats - 1) if split else (0, beats - 1)), []
+    if kind == "all":
+        return (0, beats - 1), []
+    if kind == "one":
+        beat = rng.randrange(beats)
+        return (beat, beat), []
+    if kind == "format":
+        return (-1, -1), [rng.randrange(beats)]
+    if kind == "format_many":
+        return (-1, -1), sorted(rng.sample(range(beats), min(3, beats)))
+    if kind == "format_on_error":
+        # The bad exponent sits in the beat that is answered with an error
+        beat = rng.randrange(beats)
+        return (beat, beat), [beat]
+    if kind == "format_and_error":
+        beat, bad = rng.sample(range(beats), 2)
+        return (beat, beat), [bad]
+    sys.exit(f"snap cases: unknown error kind {kind}")
+
+
+def crossing_cell(rng, beats, used):
+    """A cell whose BFP snapshot runs over a 4 KB boundary."""
+    while True:
+        cell = rng.randrange(256 * 128)
+        if first_burst(cell, beats) and cell not in used:
+            return cell
 
 
 def extreme_word(rng):
@@ -55,17 +185,78 @@ def error_beats(rng, kind):
     return beat, beat
 
 
+def bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements):
+    """Detections of a BFP frame: blocks of the read groups, errors and elements."""
+    beats = bfp_beats(frame["n_tx"])
+    cells = []
+    cross_every = frame.get("cross_every", 4)
+    for d in range(count):
+        if beats > GROUP_SLOTS and d % cross_every == 0:
+            cells.append(crossing_cell(rng, beats, cells))
+        else:
+            cell = rng.randrange(256 * 128)
+            while cell in cells:
+                cell = rng.randrange(256 * 128)
+            cells.append(cell)
+    saturated = errors = format_errors = crossings = 0
+    for d, cell in enumerate(cells):
+        noise = rng.getrandbits(16)
+        split = first_burst(cell, beats)
+        crossings += split != 0
+        (first, last), bad = bfp_errors(rng, frame_errors.get(d), beats, split)
+        blocks = snapshot_blocks(rng, lib, beats, frame)
+        for beat in bad:
+            blocks[beat][0] = blocks[beat][0] & ~0xF | rng.randrange(10, 16)
+
+        # Decode the blocks read, with the exponent checked outside error beats
+        snapshot = [0] * model.N_CH
+        format_error = False
+        for t, block in enumerate(blocks):
+            bad_exponent, samples = lib.decode(block)
+            if bad_exponent != (t in bad):
+                sys.exit(f"snap cases: model and generator disagree on block {t} of detection {d}")
+            if bad_exponent and not first <= t <= last:
+                format_error = True
+            snapshot[16 * t:16 * t + 16] = samples
+        read_error = first >= 0 or format_error
+        errors += read_error
+        format_errors += format_error
+
+        words = [w for block in blocks for w in block]
+        words += [0] * (model.N_CH - len(words))
+        script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last} "
+                      f"{split} {int(read_error)} {int(format_error)}")
+        script.append("S " + " ".join(f"{w:08x}" for w in words))
+        if read_error:
+            values = [(0, 0)] * model.ELEMS
+        else:
+            values = lib.calibrate(tables, frame["set"], snapshot)
+            if values != model.calibrate(tables, frame["set"], snapshot, 0):
+                sys.exit("snap cases: the two calibration models disagree")
+        saturated += sum(1 for v in values for p in v if p in (-(1 << 19), (1 << 19) - 1))
+        for m, value in enumerate(values):
+            elements.append(model.pack_element(value, m, int(read_error), noise))
+    return saturated, errors, format_errors, crossings
+
+
 def main():
-    case_file, out_dir = sys.argv[1], sys.argv[2]
+    case_file, out_dir, library = sys.argv[1], sys.argv[2], sys.argv[3]
     with open(case_file) as f:
         spec = json.load(f)
     os.makedirs(out_dir, exist_ok=True)
     rng = random.Random(spec["seed"])
+    try:
+        lib = Library(library)
+    except OSError as error:
+        sys.exit(f"snap cases: cannot load the reference model: {error}")
     tables = model.Tables()
     script = []
     elements = []
     saturated = 0
     errors = 0
+    format_errors = 0
+    crossings = 0
+    bfp_detections = 0
 
     def apply(writes):
         for table, table_set, index, data in writes:
@@ -85,20 +276,36 @@ def main():
         count = 0 if frame.get("aborted") else frame["count"]
         total = frame.get("total", count)
         drops = frame.get("drops", 0)
+        bfp = frame.get("bfp", False)
+        n_tx = frame.get("n_tx", 12)
+        other = frame.get("other", {})
         script.append(
             f"F {frame['slot']} {frame['set']} {int(frame.get('aborted', False))} {count} "
             f"{total} {drops} {frame.get('bf_ready', 100)} {frame.get('dml_ready', 100)} "
             f"{frame.get('meta_ready', 100)} {frame.get('req_ready', 100)} "
             f"{frame.get('det_gap', 0)} {int(frame.get('unstalled', False))} "
-            f"{frame.get('reset_at', 0)}")
+            f"{frame.get('reset_at', 0)} {int(bfp)} {n_tx} {frame.get('next_gap', 20)} "
+            f"{int(other.get('bfp', False))} {other.get('n_tx', 12)} {other.get('at', 0)}")
         reload_all = "reset_at" in frame
-        cells = rng.sample(range(256 * 128), count)
         frame_errors = {int(k): v for k, v in frame.get("errors", {}).items()}
+        if bfp:
+            stats = bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements)
+            saturated += stats[0]
+            errors += stats[1]
+            format_errors += stats[2]
+            crossings += stats[3]
+            bfp_detections += count
+            print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} BFP "
+                  f"N_tx {n_tx}, {bfp_beats(n_tx)} beats, {count} detections, "
+                  f"{stats[3]} across 4 KB, {stats[1]} read errors, {stats[2]} format errors")
+            continue
+        cells = rng.sample(range(256 * 128), count)
         for d, cell in enumerate(cells):
             noise = rng.getrandbits(16)
             first, last = error_beats(rng, frame_errors[d]) if d in frame_errors else (-1, -1)
             errors += d in frame_errors
-            script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last}")
+            script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last} "
+                          f"0 {int(first >= 0)} 0")
             if frame.get("extremes"):
                 snapshot = [extreme_word(rng) for _ in range(model.N_CH)]
             else:
@@ -120,8 +327,10 @@ def main():
     with open(os.path.join(out_dir, "elems.hex"), "w") as f:
         for word in elements:
             f.write(f"{word:017x}\n")
-    print(f"snap cases: {len(elements) // model.ELEMS} detections, {errors} read errors, "
-          f"{saturated} saturated parts")
+    if bfp_detections and (format_errors == 0 or crossings == 0):
+        sys.exit("snap cases: BFP frames without a format error or a snapshot across 4 KB")
+    print(f"snap cases: {len(elements) // model.ELEMS} detections ({bfp_detections} BFP), "
+          f"{errors} read errors, {format_errors} format errors, {saturated} saturated parts")
 
 
 if __name__ == "__main__":

@@ -1,5 +1,6 @@
 """Bit-accurate model of snapshot calibration, from its datapath section."""
 
+N_RX = 16
 N_CH = 192
 ELEMS = 72
 MAP_ID = 3

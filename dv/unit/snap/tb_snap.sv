@@ -12,6 +12,7 @@ module tb_snap;
   localparam int unsigned PERIOD_LIMIT = 256;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned ELEM_BITS = $bits(mrs_elem_t);
+  localparam int unsigned SECOND_BURST_MAX = 40;
 
   class det_c;
     int unsigned        range;
@@ -20,7 +21,10 @@ module tb_snap;
     int unsigned        noise;
     int                 err_first;
     int                 err_last;
-    logic        [31:0] snapshot  [N_CH];
+    int unsigned        split;
+    bit                 read_error;
+    bit                 format_error;
+    logic        [31:0] snapshot     [N_CH];
   endclass
 
   class write_c;
@@ -44,8 +48,19 @@ module tb_snap;
     int unsigned det_gap;
     bit          unstalled;
     int unsigned reset_at;
+    bit          bfp;
+    int unsigned n_tx;
+    int unsigned next_gap;
+    bit          other_bfp;
+    int unsigned other_n_tx;
+    int unsigned other_at;
     write_c      writes     [$];
     det_c        dets       [$];
+
+    // Beats of one snapshot read: whole groups of four blocks in BFP
+    function automatic int unsigned beats();
+      return bfp ? BFP_GROUP_SLOTS * ((n_tx + BFP_GROUP_SLOTS - 1) / BFP_GROUP_SLOTS) : SNAP_BEATS;
+    endfunction
   endclass
 
   class read_c;
@@ -148,7 +163,7 @@ module tb_snap;
         frame = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.slot,
           frame.table_set,
           frame.aborted,
@@ -161,7 +176,13 @@ module tb_snap;
           frame.req_ready,
           frame.det_gap,
           frame.unstalled,
-          frame.reset_at
+          frame.reset_at,
+          frame.bfp,
+          frame.n_tx,
+          frame.next_gap,
+          frame.other_bfp,
+          frame.other_n_tx,
+          frame.other_at
         );
         frame.writes = pending;
         pending.delete();
@@ -170,13 +191,16 @@ module tb_snap;
         entry = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d",
           entry.range,
           entry.doppler,
           entry.snr,
           entry.noise,
           entry.err_first,
-          entry.err_last
+          entry.err_last,
+          entry.split,
+          entry.read_error,
+          entry.format_error
         );
         frame.dets.push_back(entry);
       end else if (kind == "S") begin
@@ -234,10 +258,12 @@ module tb_snap;
         tbl.data  <= frame.writes[i].data;
         @(posedge clk);
       end
-      tbl.wr <= 1'b0;
+      tbl.wr                        <= 1'b0;
 
       // Start the angle stage of the frame
       cfg.ctx[frame.slot].table_set <= frame.table_set[0];
+      cfg.ctx[frame.slot].cube_bfp  <= frame.bfp;
+      cfg.ctx[frame.slot].n_tx      <= 4'(frame.n_tx);
       @(posedge clk);
       frame_index = f;
       frame_ended = 1'b0;
@@ -249,8 +275,10 @@ module tb_snap;
       @(posedge clk);
       angle_stage.start <= 1'b0;
       frame_active = 1'b1;
-      $display("tb_snap: frame %0d starts, slot %0d, table set %0d, %0d detections, aborted %0b",
-               f, frame.slot, frame.table_set, frame.dets.size(), frame.aborted);
+      $display(
+        "tb_snap: frame %0d starts, slot %0d, table set %0d, %s, %0d beats, %0d detections, aborted %0b",
+        f, frame.slot, frame.table_set, frame.bfp ? "BFP" : "16-bit", frame.beats(),
+        frame.dets.size(), frame.aborted);
       if (frame.reset_at != 0) begin
         repeat (frame.reset_at) @(posedge clk);
         if (frame_ended) begin
@@ -258,10 +286,17 @@ module tb_snap;
         end
         reset_in_traffic(frame);
       end else begin
-        wait (frame_ended);
+        // The next frame may take the other slot's context while this one runs
+        for (int unsigned n = 1; !frame_ended; n++) begin
+          @(posedge clk);
+          if (n == frame.other_at) begin
+            cfg.ctx[!frame.slot[0]].cube_bfp <= frame.other_bfp;
+            cfg.ctx[!frame.slot[0]].n_tx     <= 4'(frame.other_n_tx);
+          end
+        end
       end
       frame_active = 1'b0;
-      repeat (20) @(posedge clk);
+      repeat (frame.next_gap) @(posedge clk);
     end
     finish();
   end
@@ -273,14 +308,15 @@ module tb_snap;
     $display("tb_snap: reset at cycle %0d with %0d reads outstanding, %0d of %0d elements taken",
              cycle, outstanding, bf_count - elems_before, frame.dets.size() * ELEMS);
     reads.delete();
-    outstanding       = 0;
-    outstanding_max   = 0;
-    reserved_max      = 0;
-    elems_before      = elems_before + frame.dets.size() * ELEMS;
-    bf_count          = elems_before;
-    dml_count         = elems_before;
-    meta_count        = 0;
-    read_error_events = read_errors_sent;
+    outstanding         = 0;
+    outstanding_max     = 0;
+    reserved_max        = 0;
+    elems_before        = elems_before + frame.dets.size() * ELEMS;
+    bf_count            = elems_before;
+    dml_count           = elems_before;
+    meta_count          = 0;
+    read_error_events   = read_errors_sent;
+    format_error_events = format_errors_sent;
     meta_cycle.delete();
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
@@ -329,13 +365,14 @@ module tb_snap;
   end
 
   // Memory: requests in order, data after 80 to 120 cycles, never stalled
-  read_c       reads            [$];
+  read_c       reads              [$];
   int unsigned req_count;
   int unsigned beat;
   int unsigned outstanding;
   int unsigned outstanding_max;
   int unsigned reserved_max;
   int unsigned read_errors_sent;
+  int unsigned format_errors_sent;
   logic        req_ready;
 
   assign snap_rd.req_ready = req_ready;
@@ -396,19 +433,25 @@ module tb_snap;
         99
       ) >= BEAT_GAP_PCT)) begin
       automatic read_c rd = reads[0];
+      automatic int unsigned beats = frames[frame_index].beats();
       for (int lane = 0; lane < AXI_DATA_W / 32; lane++) begin
         snap_rd.data[32*lane+:32] <= rd.det.snapshot[8*beat+lane];
       end
       snap_rd.data_valid <= 1'b1;
       snap_rd.data_tag   <= 4'(rd.tag);
       snap_rd.data_error <= int'(beat) >= rd.det.err_first && int'(beat) <= rd.det.err_last;
-      snap_rd.data_last  <= beat == SNAP_BEATS - 1;
-      if (beat == SNAP_BEATS - 1) begin
+      snap_rd.data_last  <= beat == beats - 1;
+      if (beat == beats - 1) begin
         void'(reads.pop_front());
         outstanding--;
-        read_errors_sent += rd.det.err_first >= 0;
+        read_errors_sent += rd.det.read_error;
+        format_errors_sent += rd.det.format_error;
         beat <= 0;
       end else begin
+        // The burst after a 4 KB boundary has a latency of its own
+        if (rd.det.split != 0 && beat + 1 == rd.det.split) begin
+          rd.due = cycle + $urandom_range(SECOND_BURST_MAX, 1);
+        end
         beat <= beat + 1;
       end
     end else begin
@@ -429,8 +472,9 @@ module tb_snap;
   int unsigned bf_count;
   int unsigned dml_count;
   int unsigned meta_count;
-  int unsigned meta_cycle        [$];
+  int unsigned meta_cycle          [$];
   int unsigned read_error_events;
+  int unsigned format_error_events;
   logic        bf_ready;
   logic        dml_ready;
   logic        meta_ready;
@@ -462,6 +506,12 @@ module tb_snap;
       end
       if (evt.snap_read_error) begin
         read_error_events++;
+      end
+      if (evt.snap_format_error) begin
+        format_error_events++;
+        if (!evt.snap_read_error) begin
+          fail("format error event without a read error event");
+        end
       end
     end
   end
@@ -508,11 +558,12 @@ module tb_snap;
     want = '0;
     if (meta_count < frame.dets.size()) begin
       det_c entry = frame.dets[meta_count];
-      want.det.range   = RANGE_W'(entry.range);
-      want.det.doppler = DOPPLER_W'(entry.doppler);
-      want.det.snr     = SNR_W'(entry.snr);
-      want.det.noise   = NCI_W'(entry.noise);
-      want.read_error  = entry.err_first >= 0;
+      want.det.range    = RANGE_W'(entry.range);
+      want.det.doppler  = DOPPLER_W'(entry.doppler);
+      want.det.snr      = SNR_W'(entry.snr);
+      want.det.noise    = NCI_W'(entry.noise);
+      want.read_error   = entry.read_error;
+      want.format_error = entry.format_error;
       meta_cycle.push_back(cycle);
     end else begin
       want.is_end = 1'b1;
@@ -521,7 +572,7 @@ module tb_snap;
     end
     if (got !== want) begin
       fail($sformatf(
-           "meta %0d: end %0b cell (%0d, %0d) snr %0d noise %h error %0b total %0d drops %0d, expected end %0b cell (%0d, %0d) snr %0d noise %h error %0b total %0d drops %0d",
+           "meta %0d: end %0b cell (%0d, %0d) snr %0d noise %h error %0b format %0b total %0d drops %0d, expected end %0b cell (%0d, %0d) snr %0d noise %h error %0b format %0b total %0d drops %0d",
            meta_count,
            got.is_end,
            got.det.range,
@@ -529,6 +580,7 @@ module tb_snap;
            got.det.snr,
            got.det.noise,
            got.read_error,
+           got.format_error,
            got.total,
            got.drops,
            want.is_end,
@@ -537,6 +589,7 @@ module tb_snap;
            want.det.snr,
            want.det.noise,
            want.read_error,
+           want.format_error,
            want.total,
            want.drops
            ));
@@ -601,8 +654,15 @@ module tb_snap;
       fail($sformatf(
            "%0d read error events for %0d failed snapshots", read_error_events, read_errors_sent));
     end
-    $display("tb_snap: %0d elements on each stream, %0d read error events", bf_count,
-             read_error_events);
+    if (format_error_events != format_errors_sent) begin
+      fail($sformatf(
+           "%0d format error events for %0d snapshots with a format error",
+           format_error_events,
+           format_errors_sent
+           ));
+    end
+    $display("tb_snap: %0d elements on each stream, %0d read error events, %0d format error events",
+             bf_count, read_error_events, format_error_events);
     if (errors != 0) begin
       $fatal(1, "tb_snap: FAIL %0d errors", errors);
     end

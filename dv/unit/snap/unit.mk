@@ -6,20 +6,25 @@ SNAP_SRCS  := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/snap/snap.f) \
               $(ASSERT_SHARED) $(shell cat rtl/snap/assert.f) \
               dv/unit/snap/tb_snap.sv
 SNAP_GEN   := dv/unit/snap/snap_cases.py dv/unit/snap/snap_model.py
+SNAP_LIB   := $(BUILD)/top/libmrs_model.so
 
 UNIT_TESTS += test-snap
 
-.PHONY: test-snap
+.PHONY: lint-snap test-snap
+
+lint-snap:
+	$(call lint_unit,snap)
 
 $(SNAP_SIM): $(SNAP_SRCS) dv/unit/snap/unit.mk
 	@echo "== snap: build"
 	@mkdir -p $(SNAP_BUILD)
 	$(VERILATOR) $(VL_SIM) --top-module tb_snap -Mdir $(SNAP_BUILD)/obj $(SNAP_SRCS)
 
-$(SNAP_BUILD)/vectors/script.txt: dv/tests/cases/snap.json $(SNAP_GEN)
+# Expected BFP elements come from the reference model's decoder and calibration
+$(SNAP_BUILD)/vectors/script.txt: dv/tests/cases/snap.json $(SNAP_GEN) $(SNAP_LIB)
 	@echo "== snap: frames and expected elements"
-	$(PYTHON) dv/unit/snap/snap_cases.py $< $(SNAP_BUILD)/vectors
+	$(PYTHON) dv/unit/snap/snap_cases.py $< $(SNAP_BUILD)/vectors $(SNAP_LIB)
 
-test-snap: $(SNAP_SIM) $(SNAP_BUILD)/vectors/script.txt
+test-snap: lint-snap $(SNAP_SIM) $(SNAP_BUILD)/vectors/script.txt
 	@echo "== snap: run"
 	$(SNAP_SIM) +dir=$(SNAP_BUILD)/vectors $(VL_RUN)
