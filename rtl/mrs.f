@@ -13,6 +13,7 @@ rtl/if/mrs_axi_if.sv
 rtl/if/mrs_prod_if.sv
 rtl/common/mrs_ram_1p.sv
 rtl/common/mrs_ram_1r1w.sv
+rtl/common/mrs_ram_pad_read.sv
 rtl/common/mrs_fifo.sv
 rtl/common/mrs_reset_reg.sv
 rtl/common/mrs_cmul.sv

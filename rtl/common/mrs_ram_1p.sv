@@ -65,23 +65,15 @@ module mrs_ram_1p #(
     logic [WIDTH-1:0] mem[DEPTH];
     logic [WIDTH-1:0] read_word;
 
-    // Read zeros past the last word of a depth that is not a power of two, so that
-    // the netlist never depends on a read outside the array
-    if (DEPTH == 2 ** ADDR_W) begin : g_full
-      assign read_word = mem[addr];
-    end else begin : g_partial
-      logic [WIDTH-1:0] words[2**ADDR_W];
-
-      for (genvar i = 0; i < 2 ** ADDR_W; i++) begin : g_word
-        if (i < DEPTH) begin : g_used
-          assign words[i] = mem[i];
-        end else begin : g_spare
-          assign words[i] = '0;
-        end
-      end
-
-      assign read_word = words[addr];
-    end
+    // Read zeros past the last word
+    mrs_ram_pad_read #(
+      .DEPTH(DEPTH),
+      .WIDTH(WIDTH)
+    ) u_read (
+      .mem (mem),
+      .addr(addr),
+      .word(read_word)
+    );
 
     // Read or write, one access per cycle, read data after one cycle
     always_ff @(posedge clk) begin

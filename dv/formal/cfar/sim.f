@@ -6,6 +6,7 @@ rtl/if/mrs_evt_if.sv
 rtl/if/mrs_hs_if.sv
 rtl/common/mrs_fifo.sv
 rtl/common/mrs_ram_1p.sv
+rtl/common/mrs_ram_pad_read.sv
 rtl/cfar/mrs_cfar_select.sv
 rtl/cfar/mrs_cfar_list.sv
 rtl/cfar/mrs_cfar.sv

@@ -7,6 +7,7 @@ rtl/if/mrs_evt_if.sv
 rtl/if/mrs_hs_if.sv
 rtl/common/mrs_fifo.sv
 rtl/common/mrs_ram_1r1w.sv
+rtl/common/mrs_ram_pad_read.sv
 rtl/common/fakeregfile_128x64.sv
 rtl/common/mrs_cmul.sv
 rtl/snap/mrs_snap_cal.sv
