@@ -28,8 +28,7 @@ changed by these results. None of these issues corrupts data or hangs the block.
        outputs has 296 ps, less than it has inside the block. The port delays
        are set from the clock pin of one register of the unit, and in cfar the
        clock tree spreads 283 ps between registers (see
-       ``syn/layout/README.rst``). The two port delay values are written both in
-       ``syn/mrs_top.sdc`` and in ``syn/layout/port_clock.tcl``.
+       ``syn/layout/README.rst``).
    * - Macro placement script
      - ``syn/layout/macro_place.tcl`` holds the platform's M5 strap pitch and
        offset and expects every macro's pins on its left edge. It stops with an

@@ -5,8 +5,10 @@
 # clock pin of one register of the unit, so that after the tree they hold from
 # the clock as the registers see it, at each corner. Timed from the clock port,
 # a tree of 300 to 600 ps made every input a hold fault and every output late.
-set port_delay_max 660
-set port_delay_min 50
+
+# Read the budget again, because the flow loads its own rewrite of the SDC,
+# which keeps the values but drops the variables
+source [file join [file dirname [info script]] .. port_delay.tcl]
 
 # Take the first flip-flop by name as the reference
 set names {}
