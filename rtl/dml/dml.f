@@ -1,4 +1,5 @@
 rtl/dml/mrs_dml_pkg.sv
+rtl/dml/mrs_dml_frame_field.sv
 rtl/dml/mrs_dml_mul.sv
 rtl/dml/mrs_dml_wadd.sv
 rtl/dml/mrs_dml_power.sv

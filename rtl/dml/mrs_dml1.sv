@@ -31,24 +31,21 @@ module mrs_dml1
   assign tau1      = cfg.ctx[frame_slot].dml_tau1;
   assign tau_noise = cfg.ctx[frame_slot].dml_tau_noise;
 
-  // Register the request cap, so that no path runs from the context port to
-  // the product port. The first result of a frame comes hundreds of cycles
-  // after the slot is taken, so the copy is always current.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_cap <= '0;
-    end else begin
-      req_cap <= cfg.ctx[frame_slot].dml_req_cap;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_slot <= 1'b0;
-    end else if (angle_stage.start) begin
-      frame_slot <= angle_stage.slot;
-    end
-  end
+  // Take the frame's slot and register its request cap, so that no path runs
+  // from the context port to the product port. The first result of a frame
+  // comes hundreds of cycles after the slot is taken, so the copy is always
+  // current.
+  mrs_dml_frame_field #(
+    .WIDTH(CAP_W)
+  ) u_req_cap (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (angle_stage.start),
+    .start_slot(angle_stage.slot),
+    .slot_field({cfg.ctx[1].dml_req_cap, cfg.ctx[0].dml_req_cap}),
+    .frame_slot(frame_slot),
+    .field     (req_cap)
+  );
 
   // Row intake
   logic                                 row_ready;

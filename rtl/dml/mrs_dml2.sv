@@ -18,26 +18,26 @@ module mrs_dml2
   localparam int unsigned COUNT_W = $clog2(DML_SLOTS + 1);
 
   // Frame context
+  // The slot is read only inside u_tau2
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             frame_slot;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [TAU_W-1:0] tau2;
 
-  // Register tau2 away from the context port. The first decision of a frame
-  // comes long after the slot is taken, so the copy is always current.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      tau2 <= '0;
-    end else begin
-      tau2 <= cfg.ctx[frame_slot].dml_tau2;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      frame_slot <= 1'b0;
-    end else if (angle_stage.start) begin
-      frame_slot <= angle_stage.slot;
-    end
-  end
+  // Take the frame's slot and register its tau2 away from the context port. The
+  // first decision of a frame comes long after the slot is taken, so the copy
+  // is always current.
+  mrs_dml_frame_field #(
+    .WIDTH(TAU_W)
+  ) u_tau2 (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .start     (angle_stage.start),
+    .start_slot(angle_stage.slot),
+    .slot_field({cfg.ctx[1].dml_tau2, cfg.ctx[0].dml_tau2}),
+    .frame_slot(frame_slot),
+    .field     (tau2)
+  );
 
   // Free product slots; the lowest free one is offered
   logic         [ DML_SLOTS-1:0] free_mask;
