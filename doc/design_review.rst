@@ -106,3 +106,30 @@ is a make target.
      - medium
      - Pending-set writes get PSLVERR while the set is armed, STATUS.ARMED shows it, and a write in the admission cycle is judged on the state before it.
      - ``test-ctrl`` (writes while armed, write in the decision cycle of an admission), ``top-geometry``
+
+Block-floating-point cube format
+--------------------------------
+
+The change that adds the BFP cube format was reviewed in the same way before
+its RTL was written, by a reviewer who had no part in it. Both rows were fixed
+in the plan before design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R19
+     - The encoder chose its exponent from the components before rounding. A Doppler-cube cell at I = 32,760 took e = 9, rounded 63.98 up to 64 and clamped it to 63, an error of a whole step on the only cell with energy (36.3 dB for that step, 35.5 dB for the chain). With power-of-two scales alone, a peak just above 32 steps gave 34.9 dB for the chain.
+     - medium
+     - The scale is the smallest (e, f) at which every rounded component fits, so no clamp ever acts, and a 3-bit fraction gives the step (8 + f) x 2^(e - 3). The chain limit for the BFP format is 38 dB at the worst tone amplitude, phase and bin offset.
+     - ``test-bfp`` (every scale boundary, rounding ties, -32,768, peaks just above 32 and just below 64 steps), ``formal`` (no clamp, decode within half a step), ``sqnr-bfp``
+   * - R20
+     - Blocks that the frame never wrote were read and checked. With N_l = 64 after a 16-bit frame or a reset, stale loops 64 to 127 of every tile had exponents above 9 with probability 6/16, every tile became a read error and the frame had no detections. With N_tx of 8 or less, a snapshot held unwritten blocks, and 85% to 98% of records came out flagged.
+     - high
+     - Only blocks that the frame wrote are read and checked: loops below N_l, pairs below ceil(N_tx / 2) and groups below ceil(N_tx / 4). Every other block is zero without a read.
+     - ``top-bfp_geometry`` (N_tx of 1, 3, 5, 7, 8 and 12 with N_l below 128 over cube buffers filled with random data), ``top-bfp_switch`` (16-bit and BFP frames on the same slots), ``test-mem``
