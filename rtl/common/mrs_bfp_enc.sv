@@ -22,6 +22,10 @@ module mrs_bfp_enc
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int unsigned COMPONENTS = 2 * LANES;
   localparam int unsigned NODES = 2 * COMPONENTS - 1;
+
+  // The peak search is cut after three levels, and the merge stage takes the rest
+  localparam int unsigned CUT = (COMPONENTS > 8) ? COMPONENTS / 8 : 1;
+  localparam int unsigned CUT_NODES = 2 * CUT - 1;
   localparam int unsigned SCALES = (BFP_EXP_MAX + 1) << BFP_FRAC_W;
   localparam int unsigned T_W = SAMPLE_W + 3;
   localparam int unsigned PART_W = T_W + BFP_RECIP_W / 2 + 1;
@@ -41,21 +45,23 @@ module mrs_bfp_enc
   logic                            in_first;
   logic                            in_last;
   logic          [      PTR_W-1:0] wr_ptr;
-  mrs_cplx16_t   [      LANES-1:0] store       [DEPTH];
+  mrs_cplx16_t   [      LANES-1:0] store       [    DEPTH];
 
   logic                            take_valid;
   logic                            take_first;
   logic                            take_last;
   mrs_cplx16_t   [      LANES-1:0] take_sample;
   logic          [      TAG_W-1:0] take_tag;
-  logic signed   [   SAMPLE_W-1:0] tree_high   [NODES];
-  logic signed   [   SAMPLE_W-1:0] tree_low    [NODES];
+  logic signed   [   SAMPLE_W-1:0] tree_high   [    NODES];
+  logic signed   [   SAMPLE_W-1:0] tree_low    [    NODES];
 
   logic                            peak_valid;
   logic                            peak_first;
   logic                            peak_last;
-  logic signed   [   SAMPLE_W-1:0] peak_high;
-  logic signed   [   SAMPLE_W-1:0] peak_low;
+  logic signed   [   SAMPLE_W-1:0] peak_high   [      CUT];
+  logic signed   [   SAMPLE_W-1:0] peak_low    [      CUT];
+  logic signed   [   SAMPLE_W-1:0] cut_high    [CUT_NODES];
+  logic signed   [   SAMPLE_W-1:0] cut_low     [CUT_NODES];
   logic          [      TAG_W-1:0] peak_tag;
   logic signed   [   SAMPLE_W-1:0] merge_high;
   logic signed   [   SAMPLE_W-1:0] merge_low;
@@ -88,27 +94,28 @@ module mrs_bfp_enc
   logic          [  BFP_EXP_W-1:0] load_exp;
   logic          [ BFP_FRAC_W-1:0] load_frac;
   logic          [      TAG_W-1:0] load_tag;
-  logic signed   [        T_W-1:0] scaled      [LANES] [2];
+  logic signed   [        T_W-1:0] scaled      [    LANES] [2];
 
   logic                            prep_valid;
   logic                            prep_last;
   logic          [     BEAT_W-1:0] prep_beat;
-  logic signed   [        T_W-1:0] prep_scaled [LANES] [2];
+  logic signed   [        T_W-1:0] prep_scaled [    LANES] [2];
   logic          [  BFP_EXP_W-1:0] prep_exp;
   logic          [ BFP_FRAC_W-1:0] prep_frac;
+  logic          [BFP_RECIP_W-1:0] prep_recip;
   logic          [      TAG_W-1:0] prep_tag;
-  logic signed   [     PART_W-1:0] part_low    [LANES] [2];
-  logic signed   [     PART_W-1:0] part_high   [LANES] [2];
+  logic signed   [     PART_W-1:0] part_low    [    LANES] [2];
+  logic signed   [     PART_W-1:0] part_high   [    LANES] [2];
 
   logic                            mul_valid;
   logic                            mul_last;
   logic          [     BEAT_W-1:0] mul_beat;
-  logic signed   [     PART_W-1:0] mul_low     [LANES] [2];
-  logic signed   [     PART_W-1:0] mul_high    [LANES] [2];
+  logic signed   [     PART_W-1:0] mul_low     [    LANES] [2];
+  logic signed   [     PART_W-1:0] mul_high    [    LANES] [2];
   logic          [  BFP_EXP_W-1:0] mul_exp;
   logic          [ BFP_FRAC_W-1:0] mul_frac;
   logic          [      TAG_W-1:0] mul_tag;
-  logic signed   [MANT_WIDE_W-1:0] mant_wide   [LANES] [2];
+  logic signed   [MANT_WIDE_W-1:0] mant_wide   [    LANES] [2];
 
   mrs_bfp_mant_t [       N_RX-1:0] out_mant;
   logic          [  BFP_EXP_W-1:0] out_exp;
@@ -165,7 +172,7 @@ module mrs_bfp_enc
     assign tree_low[COMPONENTS-1+j]  = tree_high[COMPONENTS-1+j];
   end
 
-  for (genvar n = 0; n < COMPONENTS - 1; n++) begin : g_node
+  for (genvar n = CUT - 1; n < COMPONENTS - 1; n++) begin : g_node
     assign tree_high[n] = (tree_high[2*n+1] > tree_high[2*n+2]) ? tree_high[2*n+1] : tree_high[2*n+2];
     assign tree_low[n] = (tree_low[2*n+1] < tree_low[2*n+2]) ? tree_low[2*n+1] : tree_low[2*n+2];
   end
@@ -182,15 +189,25 @@ module mrs_bfp_enc
     if (advance && take_valid) begin
       peak_first <= take_first;
       peak_last  <= take_last;
-      peak_high  <= tree_high[0];
-      peak_low   <= tree_low[0];
+      peak_high  <= tree_high[CUT-1:CUT_NODES-1];
+      peak_low   <= tree_low[CUT-1:CUT_NODES-1];
       peak_tag   <= take_tag;
     end
   end
 
-  // Merge the beat peaks of the block
-  assign merge_high = (peak_first || (peak_high > block_high)) ? peak_high : block_high;
-  assign merge_low  = (peak_first || (peak_low < block_low)) ? peak_low : block_low;
+  // Finish the search and merge the beat peaks of the block
+  for (genvar j = 0; j < CUT; j++) begin : g_cut_leaf
+    assign cut_high[CUT-1+j] = peak_high[j];
+    assign cut_low[CUT-1+j]  = peak_low[j];
+  end
+
+  for (genvar n = 0; n < CUT - 1; n++) begin : g_cut_node
+    assign cut_high[n] = (cut_high[2*n+1] > cut_high[2*n+2]) ? cut_high[2*n+1] : cut_high[2*n+2];
+    assign cut_low[n]  = (cut_low[2*n+1] < cut_low[2*n+2]) ? cut_low[2*n+1] : cut_low[2*n+2];
+  end
+
+  assign merge_high = (peak_first || (cut_high[0] > block_high)) ? cut_high[0] : block_high;
+  assign merge_low  = (peak_first || (cut_low[0] < block_low)) ? cut_low[0] : block_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -298,7 +315,7 @@ module mrs_bfp_enc
 
       mrs_bfp_enc_mul u_mul (
         .scaled   (prep_scaled[lane][part]),
-        .frac     (prep_frac),
+        .recip    (prep_recip),
         .part_low (part_low[lane][part]),
         .part_high(part_high[lane][part])
       );
@@ -328,6 +345,7 @@ module mrs_bfp_enc
       prep_scaled <= scaled;
       prep_exp    <= load_exp;
       prep_frac   <= load_frac;
+      prep_recip  <= BFP_RECIP[load_frac];
       prep_tag    <= load_tag;
     end
   end

@@ -8,22 +8,20 @@ module mrs_bfp_enc_mul
   localparam int unsigned PART_W = T_W + HALF_W + 1
 ) (
   input  logic signed [T_W-1:0]    scaled,
-  input  logic [BFP_FRAC_W-1:0]    frac,
+  input  logic [BFP_RECIP_W-1:0]   recip,
   output logic signed [PART_W-1:0] part_low,
   output logic signed [PART_W-1:0] part_high
 );
 
-  // A bias of 2^19 rather than 2^23 keeps negative multiples of d exact,
-  // where the rounded-up reciprocal alone would give one less
+  // The bias of 2^19 keeps negative multiples of d exact, where the
+  // rounded-up reciprocal alone gives one less
   localparam int unsigned BIAS_SHIFT = 19;
   localparam logic signed [PART_W-1:0] BIAS = PART_W'(1) << BIAS_SHIFT;
 
-  logic [BFP_RECIP_W-1:0] recip;
   logic signed [HALF_W:0] recip_low;
   logic signed [HALF_W:0] recip_high;
 
-  // Split the reciprocal of d into two unsigned halves
-  assign recip      = BFP_RECIP[frac];
+  // Split the reciprocal into two unsigned halves
   assign recip_low  = {1'b0, recip[HALF_W-1:0]};
   assign recip_high = {1'b0, recip[BFP_RECIP_W-1:HALF_W]};
 

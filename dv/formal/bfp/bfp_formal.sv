@@ -20,6 +20,7 @@ module bfp_formal
   logic        [     SCALES-1:0] fits;
   logic        [  BFP_EXP_W-1:0] exp;
   logic        [ BFP_FRAC_W-1:0] frac;
+  logic        [BFP_RECIP_W-1:0] recip;
   logic signed [        T_W-1:0] scaled       [PARTS];
   logic signed [     PART_W-1:0] part_low     [PARTS];
   logic signed [     PART_W-1:0] part_high    [PARTS];
@@ -53,7 +54,9 @@ module bfp_formal
     .frac(frac)
   );
 
-  // Encode and decode each component
+  // Encode and decode each component, with the reciprocal that the encoder registers
+  assign recip = BFP_RECIP[frac];
+
   for (genvar part = 0; part < PARTS; part++) begin : g_part
     mrs_bfp_enc_prep u_prep (
       .component(component[part]),
@@ -64,7 +67,7 @@ module bfp_formal
 
     mrs_bfp_enc_mul u_mul (
       .scaled   (scaled[part]),
-      .frac     (frac),
+      .recip    (recip),
       .part_low (part_low[part]),
       .part_high(part_high[part])
     );
