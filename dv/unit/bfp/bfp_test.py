@@ -16,8 +16,8 @@ SCALES = (EXP_MAX + 1) * 8
 TAG_MASK = (1 << 10) - 1
 
 # Unit numbers of the testbench: encoders by their lane count, then the decoder
-ENC_UNITS = {1: 0, 4: 1, 16: 2}
-DEC_UNIT = 3
+ENC_UNITS = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4}
+DEC_UNIT = 5
 UNIT_LANES = {unit: lanes for lanes, unit in ENC_UNITS.items()}
 
 # Cycles from the edge that takes a block's last beat to the edge that takes
@@ -348,7 +348,7 @@ class Checker:
         self.model = model
         self.failures = 0
         self.blocks = 0
-        self.scales_seen = {lanes: set() for lanes in ENC_UNITS}
+        self.scales_seen = {}
         self.formats_seen = set()
         self.reserved_seen = 0
         self.errors_seen = 0
@@ -367,7 +367,7 @@ class Checker:
 
     def cover_encoder(self, lanes, components, block):
         exp, frac = block & 0xF, (block >> 4) & 0x7
-        self.scales_seen[lanes].add(8 * exp + frac)
+        self.scales_seen.setdefault(lanes, set()).add(8 * exp + frac)
         step = (8 + frac) << exp
         for value in components:
             if (16 * value + step) % (2 * step) == 0:
@@ -436,7 +436,8 @@ class Checker:
         # Scales above that of a full-scale block are out of reach of 16-bit samples
         full = self.model.encode([INT16_MIN, INT16_MAX] * N_RX)
         reachable = set(range(8 * (full & 0xF) + ((full >> 4) & 0x7) + 1))
-        for lanes, seen in self.scales_seen.items():
+        for lanes in ENC_UNITS:
+            seen = self.scales_seen.get(lanes, set())
             print(f"encoder, {lanes} lanes: {len(seen)} of the {len(reachable)} reachable scales produced")
             if seen != reachable:
                 self.fail(f"encoder, {lanes} lanes: scales never produced: {sorted(reachable - seen)}")

@@ -4,8 +4,8 @@ module tb_bfp;
   import mrs_pkg::*;
 
   localparam int unsigned TAG_W = 10;
-  localparam int unsigned ENCODERS = 3;
-  localparam int unsigned LANES_OF[ENCODERS] = '{1, 4, 16};
+  localparam int unsigned ENCODERS = 5;
+  localparam int unsigned LANES_OF[ENCODERS] = '{1, 2, 4, 8, 16};
   localparam int unsigned DEC_UNIT = ENCODERS;
   localparam int unsigned TIMEOUT = 20_000;
   localparam int unsigned RESET_CYCLES = 3;
@@ -41,7 +41,7 @@ module tb_bfp;
     errors++;
   endtask
 
-  // Encoders of 1, 4 and 16 lanes, each with a source and a stalling sink
+  // Encoders of every lane count, each with a source and a stalling sink
   tb_bfp_enc_port #(
     .LANES(1),
     .TAG_W(TAG_W),
@@ -57,10 +57,38 @@ module tb_bfp;
   );
 
   tb_bfp_enc_port #(
-    .LANES(4),
+    .LANES(2),
     .TAG_W(TAG_W),
     .UNIT (1)
+  ) u_enc2 (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cycle    (cycle),
+    .active   (active),
+    .gap_pct  (gap_pct),
+    .stall_pct(stall_pct),
+    .out_fd   (out_fd)
+  );
+
+  tb_bfp_enc_port #(
+    .LANES(4),
+    .TAG_W(TAG_W),
+    .UNIT (2)
   ) u_enc4 (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .cycle    (cycle),
+    .active   (active),
+    .gap_pct  (gap_pct),
+    .stall_pct(stall_pct),
+    .out_fd   (out_fd)
+  );
+
+  tb_bfp_enc_port #(
+    .LANES(8),
+    .TAG_W(TAG_W),
+    .UNIT (3)
+  ) u_enc8 (
     .clk      (clk),
     .rst_n    (rst_n),
     .cycle    (cycle),
@@ -73,7 +101,7 @@ module tb_bfp;
   tb_bfp_enc_port #(
     .LANES(16),
     .TAG_W(TAG_W),
-    .UNIT (2)
+    .UNIT (4)
   ) u_enc16 (
     .clk      (clk),
     .rst_n    (rst_n),
@@ -131,8 +159,10 @@ module tb_bfp;
   function automatic longint unsigned results_of(input int unsigned unit);
     case (unit)
       0: return u_enc1.results;
-      1: return u_enc4.results;
-      2: return u_enc16.results;
+      1: return u_enc2.results;
+      2: return u_enc4.results;
+      3: return u_enc8.results;
+      4: return u_enc16.results;
       default: return dec_results;
     endcase
   endfunction
@@ -142,8 +172,10 @@ module tb_bfp;
                       input int unsigned beats);
     case (unit)
       0: u_enc1.send_block(comp, tag, beats);
-      1: u_enc4.send_block(comp, tag, beats);
-      2: u_enc16.send_block(comp, tag, beats);
+      1: u_enc2.send_block(comp, tag, beats);
+      2: u_enc4.send_block(comp, tag, beats);
+      3: u_enc8.send_block(comp, tag, beats);
+      4: u_enc16.send_block(comp, tag, beats);
       default: begin
         if (beats != 0) begin
           u_dec_src.gap_pct = gap_pct;
@@ -155,7 +187,9 @@ module tb_bfp;
 
   task automatic idle_all();
     u_enc1.idle();
+    u_enc2.idle();
     u_enc4.idle();
+    u_enc8.idle();
     u_enc16.idle();
     u_dec_src.idle();
   endtask
