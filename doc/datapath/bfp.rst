@@ -123,19 +123,19 @@ follows ``out_ready`` in the same cycle through one gate.
      - Cycles from the last beat to ``out_valid``
    * - 1
      - 16
-     - 24
+     - 23
    * - 2
      - 8
-     - 16
+     - 15
    * - 4
      - 4
-     - 12
+     - 11
    * - 8
      - 2
-     - 10
+     - 9
    * - 16
      - 1
-     - 9
+     - 8
 
 The decoder takes one block per cycle and presents the 16 receivers two
 cycles later. It raises ``out_format_error`` with zero samples for an exponent

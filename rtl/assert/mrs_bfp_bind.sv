@@ -22,7 +22,7 @@ bind mrs_bfp_enc mrs_bfp_enc_chk #(
   .read_now    (read_now),
   .rd_ptr      (rd_ptr),
   .rd_beat     (rd_beat),
-  .fits_valid  (fits_valid),
+  .block_done  (block_done),
   .fits        (fits),
   .scale_valid (scale_valid),
   .mul_valid   (mul_valid),

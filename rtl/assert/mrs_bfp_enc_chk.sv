@@ -27,7 +27,7 @@ module mrs_bfp_enc_chk
   input logic                             read_now,
   input logic        [         PTR_W-1:0] rd_ptr,
   input logic        [        BEAT_W-1:0] rd_beat,
-  input logic                             fits_valid,
+  input logic                             block_done,
   input logic        [        SCALES-1:0] fits,
   input logic                             scale_valid,
   input logic                             mul_valid,
@@ -92,7 +92,7 @@ module mrs_bfp_enc_chk
   // The bound results form a thermometer that ends with the largest scale
   a_fits_thermometer :
   assert property (@(posedge clk) disable iff (!rst_n)
-    fits_valid |-> fits[SCALES-1] && ((fits << 1) & ~fits) == '0);
+    block_done |-> fits[SCALES-1] && ((fits << 1) & ~fits) == '0);
 
   // A new scale never arrives in the middle of a block's read
   a_read_whole :

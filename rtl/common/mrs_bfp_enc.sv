@@ -22,17 +22,17 @@ module mrs_bfp_enc
   localparam int unsigned BEAT_W = (BEATS > 1) ? $clog2(BEATS) : 1;
   localparam int unsigned COMPONENTS = 2 * LANES;
   localparam int unsigned NODES = 2 * COMPONENTS - 1;
-
-  // The peak search is cut after three levels, and the merge stage takes the rest
-  localparam int unsigned CUT = (COMPONENTS > 8) ? COMPONENTS / 8 : 1;
-  localparam int unsigned CUT_NODES = 2 * CUT - 1;
   localparam int unsigned SCALES = (BFP_EXP_MAX + 1) << BFP_FRAC_W;
   localparam int unsigned T_W = SAMPLE_W + 3;
   localparam int unsigned PART_W = T_W + BFP_RECIP_W / 2 + 1;
   localparam int unsigned MANT_WIDE_W = PART_W + 1 - (BFP_RECIP_SHIFT - BFP_RECIP_W / 2);
 
+  // The peak search stops three levels down, and the merge stage does the rest
+  localparam int unsigned CUT = (COMPONENTS > 8) ? COMPONENTS / 8 : 1;
+  localparam int unsigned CUT_NODES = 2 * CUT - 1;
+
   // Advances from the last beat of a block to the read of its first beat
-  localparam int unsigned PICK_STAGES = 5;
+  localparam int unsigned PICK_STAGES = 4;
 
   // The store holds enough blocks that no beat is overwritten before its read
   localparam int unsigned BLOCKS = 1 + (PICK_STAGES + BEATS - 2) / BEATS;
@@ -45,23 +45,23 @@ module mrs_bfp_enc
   logic                            in_first;
   logic                            in_last;
   logic          [      PTR_W-1:0] wr_ptr;
-  mrs_cplx16_t   [      LANES-1:0] store       [    DEPTH];
+  mrs_cplx16_t   [      LANES-1:0] store       [        DEPTH];
 
   logic                            take_valid;
   logic                            take_first;
   logic                            take_last;
   mrs_cplx16_t   [      LANES-1:0] take_sample;
   logic          [      TAG_W-1:0] take_tag;
-  logic signed   [   SAMPLE_W-1:0] tree_high   [    NODES];
-  logic signed   [   SAMPLE_W-1:0] tree_low    [    NODES];
+  logic signed   [   SAMPLE_W-1:0] tree_high   [CUT-1:NODES-1];
+  logic signed   [   SAMPLE_W-1:0] tree_low    [CUT-1:NODES-1];
 
   logic                            peak_valid;
   logic                            peak_first;
   logic                            peak_last;
-  logic signed   [   SAMPLE_W-1:0] peak_high   [      CUT];
-  logic signed   [   SAMPLE_W-1:0] peak_low    [      CUT];
-  logic signed   [   SAMPLE_W-1:0] cut_high    [CUT_NODES];
-  logic signed   [   SAMPLE_W-1:0] cut_low     [CUT_NODES];
+  logic signed   [   SAMPLE_W-1:0] peak_high   [          CUT];
+  logic signed   [   SAMPLE_W-1:0] peak_low    [          CUT];
+  logic signed   [   SAMPLE_W-1:0] cut_high    [    CUT_NODES];
+  logic signed   [   SAMPLE_W-1:0] cut_low     [    CUT_NODES];
   logic          [      TAG_W-1:0] peak_tag;
   logic signed   [   SAMPLE_W-1:0] merge_high;
   logic signed   [   SAMPLE_W-1:0] merge_low;
@@ -70,11 +70,8 @@ module mrs_bfp_enc
   logic signed   [   SAMPLE_W-1:0] block_high;
   logic signed   [   SAMPLE_W-1:0] block_low;
   logic          [      TAG_W-1:0] block_tag;
-  logic          [     SCALES-1:0] bound_fits;
 
-  logic                            fits_valid;
   logic          [     SCALES-1:0] fits;
-  logic          [      TAG_W-1:0] fits_tag;
   logic          [  BFP_EXP_W-1:0] pick_exp;
   logic          [ BFP_FRAC_W-1:0] pick_frac;
 
@@ -86,6 +83,7 @@ module mrs_bfp_enc
   logic                            read_now;
   logic          [     BEAT_W-1:0] rd_beat;
   logic          [      PTR_W-1:0] rd_ptr;
+  mrs_cplx16_t   [      LANES-1:0] read_sample;
 
   logic                            load_valid;
   logic                            load_last;
@@ -94,28 +92,28 @@ module mrs_bfp_enc
   logic          [  BFP_EXP_W-1:0] load_exp;
   logic          [ BFP_FRAC_W-1:0] load_frac;
   logic          [      TAG_W-1:0] load_tag;
-  logic signed   [        T_W-1:0] scaled      [    LANES] [2];
+  logic signed   [        T_W-1:0] scaled      [        LANES] [2];
 
   logic                            prep_valid;
   logic                            prep_last;
   logic          [     BEAT_W-1:0] prep_beat;
-  logic signed   [        T_W-1:0] prep_scaled [    LANES] [2];
+  logic signed   [        T_W-1:0] prep_scaled [        LANES] [2];
   logic          [  BFP_EXP_W-1:0] prep_exp;
   logic          [ BFP_FRAC_W-1:0] prep_frac;
   logic          [BFP_RECIP_W-1:0] prep_recip;
   logic          [      TAG_W-1:0] prep_tag;
-  logic signed   [     PART_W-1:0] part_low    [    LANES] [2];
-  logic signed   [     PART_W-1:0] part_high   [    LANES] [2];
+  logic signed   [     PART_W-1:0] part_low    [        LANES] [2];
+  logic signed   [     PART_W-1:0] part_high   [        LANES] [2];
 
   logic                            mul_valid;
   logic                            mul_last;
   logic          [     BEAT_W-1:0] mul_beat;
-  logic signed   [     PART_W-1:0] mul_low     [    LANES] [2];
-  logic signed   [     PART_W-1:0] mul_high    [    LANES] [2];
+  logic signed   [     PART_W-1:0] mul_low     [        LANES] [2];
+  logic signed   [     PART_W-1:0] mul_high    [        LANES] [2];
   logic          [  BFP_EXP_W-1:0] mul_exp;
   logic          [ BFP_FRAC_W-1:0] mul_frac;
   logic          [      TAG_W-1:0] mul_tag;
-  logic signed   [MANT_WIDE_W-1:0] mant_wide   [    LANES] [2];
+  logic signed   [MANT_WIDE_W-1:0] mant_wide   [        LANES] [2];
 
   mrs_bfp_mant_t [       N_RX-1:0] out_mant;
   logic          [  BFP_EXP_W-1:0] out_exp;
@@ -225,29 +223,14 @@ module mrs_bfp_enc
     end
   end
 
-  // Compare the block peaks with the bounds of every scale
+  // Compare the block peaks with the bounds of every scale, and pick the
+  // smallest scale that fits
   mrs_bfp_enc_bound u_bound (
     .peak_high(block_high),
     .peak_low (block_low),
-    .fits     (bound_fits)
+    .fits     (fits)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fits_valid <= 1'b0;
-    end else if (advance) begin
-      fits_valid <= block_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && block_done) begin
-      fits     <= bound_fits;
-      fits_tag <= block_tag;
-    end
-  end
-
-  // Pick the smallest scale that fits
   mrs_bfp_enc_pick u_pick (
     .fits(fits),
     .exp (pick_exp),
@@ -258,21 +241,30 @@ module mrs_bfp_enc
     if (!rst_n) begin
       scale_valid <= 1'b0;
     end else if (advance) begin
-      scale_valid <= fits_valid;
+      scale_valid <= block_done;
     end
   end
 
   // Keep the scale for every beat of the block's read
   always_ff @(posedge clk) begin
-    if (advance && fits_valid) begin
+    if (advance && block_done) begin
       scale_exp  <= pick_exp;
       scale_frac <= pick_frac;
-      scale_tag  <= fits_tag;
+      scale_tag  <= block_tag;
     end
   end
 
   // Read the block's beats once its scale is known
   assign read_now = scale_valid || (rd_beat != '0);
+
+  // Select the slot by an AND-OR mux, which also holds for a depth that is
+  // not a power of two
+  always_comb begin
+    read_sample = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      read_sample |= (rd_ptr == PTR_W'(slot)) ? store[slot] : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -296,7 +288,7 @@ module mrs_bfp_enc
     if (advance && read_now) begin
       load_last   <= (rd_beat == BEAT_W'(BEATS - 1));
       load_beat   <= rd_beat;
-      load_sample <= store[rd_ptr];
+      load_sample <= read_sample;
       load_exp    <= scale_exp;
       load_frac   <= scale_frac;
       load_tag    <= scale_tag;

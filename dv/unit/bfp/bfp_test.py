@@ -22,7 +22,7 @@ UNIT_LANES = {unit: lanes for lanes, unit in ENC_UNITS.items()}
 
 # Cycles from the edge that takes a block's last beat to the edge that takes
 # the result, with no gaps and no stalls (doc/datapath/bfp.rst)
-ENC_LATENCY_AFTER_BEATS = 8
+ENC_LATENCY_AFTER_BEATS = 7
 DEC_LATENCY = 2
 
 INT16_MIN = -32768
