@@ -21,8 +21,8 @@ DEC_UNIT = 5
 UNIT_LANES = {unit: lanes for lanes, unit in ENC_UNITS.items()}
 
 # Cycles from the edge that takes a block's last beat to the edge that takes
-# the result, with no gaps and no stalls (doc/datapath/bfp.rst)
-ENC_LATENCY_AFTER_BEATS = 7
+# the result, with no gaps and no stalls. The encoder adds its beat count.
+ENC_LATENCY_OVER_BEATS = 7
 DEC_LATENCY = 2
 
 INT16_MIN = -32768
@@ -30,7 +30,7 @@ INT16_MAX = 32767
 
 
 def step_of(scale):
-    """Step of scale index 8 e + f, in units of 1/16 of a sample step."""
+    """Sixteen times the step of scale index 8 e + f."""
     exp, frac = divmod(scale, 8)
     return (8 + frac) << exp
 
@@ -385,7 +385,7 @@ class Checker:
             latency, spacing = DEC_LATENCY, 1
         else:
             spacing = N_RX // UNIT_LANES[unit]
-            latency = spacing + ENC_LATENCY_AFTER_BEATS
+            latency = spacing + ENC_LATENCY_OVER_BEATS
         accepts = segment["accepts"]
         for index, (_, cycle, _) in enumerate(outputs):
             if cycle - accepts[index] != latency:
@@ -396,7 +396,7 @@ class Checker:
             self.fail(f"{name}: blocks taken {sorted(gaps)} cycles apart, not {spacing}")
         print(f"  {name}: latency {latency} cycles, a block every {spacing} cycles")
 
-    def check_scenario(self, index, stim, dump):
+    def check_scenario(self, stim, dump):
         unit, name = stim["unit"], stim["name"]
         label = f"{name} {'decoder' if unit == DEC_UNIT else f'encoder, {UNIT_LANES[unit]} lanes'}"
         if len(dump["segments"]) != len(stim["segments"]):
@@ -459,8 +459,8 @@ def check(stim_path, dump_path, library):
         checker.fail("testbench did not finish")
     if len(dump) != len(stim):
         checker.fail(f"{len(dump)} scenarios in the dump, {len(stim)} in the stimulus")
-    for index, (scenario, result) in enumerate(zip(stim, dump)):
-        checker.check_scenario(index, scenario, result)
+    for scenario, result in zip(stim, dump):
+        checker.check_scenario(scenario, result)
     checker.coverage()
     if checker.failures or checker.blocks == 0:
         print(f"bfp check: {checker.failures} failures in {checker.blocks} blocks")
