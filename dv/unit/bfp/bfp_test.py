@@ -16,13 +16,13 @@ SCALES = (EXP_MAX + 1) * 8
 TAG_MASK = (1 << 10) - 1
 
 # Unit numbers of the testbench: encoders by their lane count, then the decoder
-ENC_UNITS = {1: 0, 4: 1, 16: 2}
-DEC_UNIT = 3
+ENC_UNITS = {1: 0, 2: 1, 4: 2, 8: 3, 16: 4}
+DEC_UNIT = 5
 UNIT_LANES = {unit: lanes for lanes, unit in ENC_UNITS.items()}
 
 # Cycles from the edge that takes a block's last beat to the edge that takes
-# the result, with no gaps and no stalls (doc/datapath/bfp.rst)
-ENC_LATENCY_AFTER_BEATS = 8
+# the result, with no gaps and no stalls. The encoder adds its beat count.
+ENC_LATENCY_OVER_BEATS = 7
 DEC_LATENCY = 2
 
 INT16_MIN = -32768
@@ -30,7 +30,7 @@ INT16_MAX = 32767
 
 
 def step_of(scale):
-    """Step of scale index 8 e + f, in units of 1/16 of a sample step."""
+    """Sixteen times the step of scale index 8 e + f."""
     exp, frac = divmod(scale, 8)
     return (8 + frac) << exp
 
@@ -348,7 +348,7 @@ class Checker:
         self.model = model
         self.failures = 0
         self.blocks = 0
-        self.scales_seen = {lanes: set() for lanes in ENC_UNITS}
+        self.scales_seen = {}
         self.formats_seen = set()
         self.reserved_seen = 0
         self.errors_seen = 0
@@ -367,7 +367,7 @@ class Checker:
 
     def cover_encoder(self, lanes, components, block):
         exp, frac = block & 0xF, (block >> 4) & 0x7
-        self.scales_seen[lanes].add(8 * exp + frac)
+        self.scales_seen.setdefault(lanes, set()).add(8 * exp + frac)
         step = (8 + frac) << exp
         for value in components:
             if (16 * value + step) % (2 * step) == 0:
@@ -385,7 +385,7 @@ class Checker:
             latency, spacing = DEC_LATENCY, 1
         else:
             spacing = N_RX // UNIT_LANES[unit]
-            latency = spacing + ENC_LATENCY_AFTER_BEATS
+            latency = spacing + ENC_LATENCY_OVER_BEATS
         accepts = segment["accepts"]
         for index, (_, cycle, _) in enumerate(outputs):
             if cycle - accepts[index] != latency:
@@ -396,7 +396,7 @@ class Checker:
             self.fail(f"{name}: blocks taken {sorted(gaps)} cycles apart, not {spacing}")
         print(f"  {name}: latency {latency} cycles, a block every {spacing} cycles")
 
-    def check_scenario(self, index, stim, dump):
+    def check_scenario(self, stim, dump):
         unit, name = stim["unit"], stim["name"]
         label = f"{name} {'decoder' if unit == DEC_UNIT else f'encoder, {UNIT_LANES[unit]} lanes'}"
         if len(dump["segments"]) != len(stim["segments"]):
@@ -436,7 +436,8 @@ class Checker:
         # Scales above that of a full-scale block are out of reach of 16-bit samples
         full = self.model.encode([INT16_MIN, INT16_MAX] * N_RX)
         reachable = set(range(8 * (full & 0xF) + ((full >> 4) & 0x7) + 1))
-        for lanes, seen in self.scales_seen.items():
+        for lanes in ENC_UNITS:
+            seen = self.scales_seen.get(lanes, set())
             print(f"encoder, {lanes} lanes: {len(seen)} of the {len(reachable)} reachable scales produced")
             if seen != reachable:
                 self.fail(f"encoder, {lanes} lanes: scales never produced: {sorted(reachable - seen)}")
@@ -458,8 +459,8 @@ def check(stim_path, dump_path, library):
         checker.fail("testbench did not finish")
     if len(dump) != len(stim):
         checker.fail(f"{len(dump)} scenarios in the dump, {len(stim)} in the stimulus")
-    for index, (scenario, result) in enumerate(zip(stim, dump)):
-        checker.check_scenario(index, scenario, result)
+    for scenario, result in zip(stim, dump):
+        checker.check_scenario(scenario, result)
     checker.coverage()
     if checker.failures or checker.blocks == 0:
         print(f"bfp check: {checker.failures} failures in {checker.blocks} blocks")
