@@ -959,7 +959,7 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
    * - 0x0A4
      - ``CNT_SNAP_ERRORS``
      - RO
-     - snapshot reads answered with an error
+     - snapshot reads answered with an error, and BFP snapshot reads with a format error
    * - 0x0A8
      - ``CNT_FRAMES_DONE``
      - RO

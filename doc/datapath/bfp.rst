@@ -99,7 +99,9 @@ For a component ``c`` and its decoded value ``x``, ``|x - c| <= s / 2`` when
 the decoded value is also rounded to an integer. Saturation only moves ``x``
 towards ``c``. No 7-bit mantissa can reach the 70 dB chain SQNR of the 16-bit
 format, so for the BFP format the specification's limit is 38 dB, the worst
-case over tone amplitude, phase and bin offset under the shipped windows.
+case over tone amplitude, phase and bin offset under the shipped windows. The
+SQNR is defined as for the 16-bit format, per channel over its whole
+256 x 128 map, and the worst channel counts.
 
 Encoder and decoder blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
