@@ -12,7 +12,6 @@ import range_fft_model as model
 
 N_RX = 16
 BLOCK_WORDS = 8
-UNIT_BEATS = 4
 
 
 class BfpModel:
