@@ -10,6 +10,10 @@ rtl/common/mrs_ram_1r1w.sv
 rtl/common/mrs_ram_pad_read.sv
 rtl/common/fakeregfile_128x64.sv
 rtl/common/mrs_cmul.sv
+rtl/common/mrs_bfp_dec_mul.sv
+rtl/common/mrs_bfp_dec_round.sv
+rtl/common/mrs_bfp_dec.sv
+rtl/snap/mrs_snap_land.sv
 rtl/snap/mrs_snap_cal.sv
 rtl/snap/mrs_snap.sv
 rtl/snap/mrs_snap_chk.sv
