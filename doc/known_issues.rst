@@ -20,8 +20,20 @@ changed by these results. None of these issues corrupts data or hangs the block.
        plan, because a cell is complete only at the end of its pass and the
        output needs two halves.
    * - Macro fit
-     - Some arrays fit the ASAP7 macros poorly, the range FFT corner turn takes
-       64 register files at half use (see ``syn/README.rst``).
+     - Some arrays fit the ASAP7 macros poorly. The range FFT chirp buffer takes
+       64 register files at half use, so with the 64 kbit BFP pair store the
+       corner turn holds 320 kbit of data in 72 register files of 576 kbit
+       (see ``syn/README.rst``).
+   * - BFP chain SQNR
+     - The range-Doppler chain in the BFP format reaches 37.18 dB on its worst
+       channel over 60 tones (0 to -30 dB, five range and Doppler bin offsets,
+       two phases, Hann windows, ``RANGE_SHIFT`` 0xFE and ``DOPPLER_SHIFT``
+       0x3F) against the specification's 38 dB (``make sqnr-bfp``). The
+       encoder and decoder match the specification bit for bit, so the miss
+       belongs to the format. Each block averages about 43 dB, and at on-bin
+       tones a few receivers round the same way at every strong cell, which
+       costs up to 4 dB on their channels. Pooled over all 192 channels the
+       chain reaches 39.13 dB. The 16-bit format, the default, is not affected.
    * - Unit layout port budgets
      - A unit is laid out alone with the block's port budgets (660 ps in and out)
        on every port, so a path from an input of a unit straight to one of its
