@@ -51,7 +51,9 @@ bind mrs_mem mrs_mem_chk #(
   .axi_wlast     (axi.wlast)
 );
 
-bind mrs_mem_rd_port mrs_mem_rd_port_chk u_rd_port_chk (
+bind mrs_mem_rd_port mrs_mem_rd_port_chk #(
+    .CLIENT(CLIENT)
+) u_rd_port_chk (
   .clk        (clk),
   .rst_n      (rst_n),
   .req_valid  (rd.req_valid),
@@ -61,7 +63,32 @@ bind mrs_mem_rd_port mrs_mem_rd_port_chk u_rd_port_chk (
   .data_last  (rd.data_last),
   .beat_valid (beat_valid),
   .cpl_valid  (cpl_valid),
-  .refuse_beat(refuse_beat)
+  .refuse_beat(refuse_beat),
+  .issue_valid(issue_valid),
+  .issue_grant(issue_grant),
+  .issue_beat (issue_beat),
+  .issue_len  (issue_len),
+  .last_burst (last_burst),
+  .last_beat  (plan.last_beat)
+);
+
+bind mrs_mem_agen mrs_mem_agen_chk #(
+    .CLIENT(CLIENT)
+) u_agen_chk (
+  .clk            (clk),
+  .rst_n          (rst_n),
+  .accept         (accept),
+  .ctx_bfp        (req.slot ? cfg.ctx[1].cube_bfp : cfg.ctx[0].cube_bfp),
+  .ctx_loops      (req.slot ? cfg.ctx[1].n_loop : cfg.ctx[0].n_loop),
+  .ctx_slots      (req.slot ? cfg.ctx[1].n_tx : cfg.ctx[0].n_tx),
+  .a_valid        (a_valid),
+  .b_ready        (b_ready),
+  .plan_push      (plan_push),
+  .plan_beat      (c_plan.beat),
+  .plan_len       (c_plan.len),
+  .plan_last_len  (c_plan.last_len),
+  .plan_last_burst(c_plan.last_burst),
+  .plan_last_beat (c_plan.last_beat)
 );
 
 bind mrs_mem_wr_port mrs_mem_wr_port_chk u_wr_port_chk (

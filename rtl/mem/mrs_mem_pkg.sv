@@ -17,33 +17,35 @@ package mrs_mem_pkg;
   localparam int unsigned PAGE_LSB = 12;
   localparam int unsigned PAGE_W = AXI_ADDR_W - PAGE_LSB;
   localparam int unsigned BEAT_W = PAGE_LSB - BEAT_LSB;
-  localparam int unsigned PAGE_BEATS = 1 << BEAT_W;
 
   // Cube offsets in beats, as a cube spans fewer than 2^20 beats
   localparam int unsigned CUBE_OFFSET_W = 20;
   localparam int unsigned TILE_INDEX_W = 11;
   localparam int unsigned CELL_W = RANGE_W + DOPPLER_W;
 
-  localparam int unsigned BURSTS_W = 3;
-  localparam int unsigned TILE_BURSTS = TILE_BEATS / PAGE_BEATS;
+  localparam int unsigned BURST_INDEX_W = 2;
+  localparam int unsigned TRANSFER_BEAT_W = $clog2(TILE_BEATS);
   localparam int unsigned OUTSTANDING_W = $clog2(MAX_RD_OUTSTANDING + 1);
   localparam int unsigned TAG_W = 4;
 
   // One logical transfer as a list of bursts: the first at page and beat, the
   // rest at the start of each following page. The page after the first is
-  // kept as well, so that no increment follows the plan queue's read.
+  // kept as well, so that no increment follows the plan queue's read. Every
+  // burst but the last has length len, as only a snapshot starts inside a page
+  // and a snapshot has at most two bursts.
   typedef struct packed {
-    logic [PAGE_W-1:0]    page;
-    logic [PAGE_W-1:0]    next_page;
-    logic [BEAT_W-1:0]    beat;
-    logic [AXI_LEN_W-1:0] len;
-    logic [AXI_LEN_W-1:0] next_len;
-    logic [BURSTS_W-1:0]  bursts;
-    logic [TAG_W-1:0]     tag;
-    logic                 refused;
+    logic [PAGE_W-1:0]          page;
+    logic [PAGE_W-1:0]          next_page;
+    logic [BEAT_W-1:0]          beat;
+    logic [AXI_LEN_W-1:0]       len;
+    logic [AXI_LEN_W-1:0]       last_len;
+    logic [BURST_INDEX_W-1:0]   last_burst;
+    logic [TRANSFER_BEAT_W-1:0] last_beat;
+    logic [TAG_W-1:0]           tag;
+    logic                       refused;
   } mrs_mem_plan_t;
 
-  // Beats of one logical transfer
+  // Beats of one logical transfer in the 16-bit format, the most in either format
   function automatic int unsigned client_beats(mrs_mem_client_e client);
     case (client)
       CLIENT_RC_WRITE: return RC_UNIT_BEATS;

@@ -25,8 +25,6 @@ module mrs_mem_rd_port
   input logic                  beat_last
 );
 
-  localparam int unsigned BEATS = client_beats(CLIENT);
-  localparam int unsigned COUNT_W = $clog2(BEATS);
   localparam int unsigned CPL_DEPTH = MAX_RD_OUTSTANDING;
   localparam int unsigned CPL_CNT_W = $clog2(CPL_DEPTH + 1);
 
@@ -39,12 +37,12 @@ module mrs_mem_rd_port
   logic          plan_valid;
   logic          plan_ready;
 
-  logic [BURSTS_W-1:0] burst_q;
-  logic [  PAGE_W-1:0] page_q;
-  logic                first_burst;
-  logic                last_burst;
-  logic [  PAGE_W-1:0] issue_page;
-  logic [  BEAT_W-1:0] issue_beat;
+  logic [BURST_INDEX_W-1:0] burst_q;
+  logic [       PAGE_W-1:0] page_q;
+  logic                     first_burst;
+  logic                     last_burst;
+  logic [       PAGE_W-1:0] issue_page;
+  logic [       BEAT_W-1:0] issue_beat;
 
   cpl_t                 cpl_in;
   cpl_t                 cpl_head;
@@ -53,9 +51,9 @@ module mrs_mem_rd_port
   logic                 cpl_pop;
   logic [CPL_CNT_W-1:0] cpl_count;
 
-  logic               refuse_beat;
-  logic               refuse_last;
-  logic [COUNT_W-1:0] refuse_count_q;
+  logic                       refuse_beat;
+  logic                       refuse_last;
+  logic [TRANSFER_BEAT_W-1:0] refuse_count_q;
 
   logic                  data_valid_q;
   logic [AXI_DATA_W-1:0] data_q;
@@ -82,10 +80,10 @@ module mrs_mem_rd_port
 
   // Offer the bursts of the oldest plan, each after the first on the next page
   assign first_burst = (burst_q == '0);
-  assign last_burst  = (burst_q == plan.bursts - 1'b1);
+  assign last_burst  = (burst_q == plan.last_burst);
   assign issue_page  = first_burst ? plan.page : page_q;
   assign issue_beat  = first_burst ? plan.beat : '0;
-  assign issue_len   = first_burst ? plan.len : plan.next_len;
+  assign issue_len   = last_burst ? plan.last_len : plan.len;
   assign issue_addr  = {issue_page, issue_beat, BEAT_LSB'(0)};
   assign issue_valid = plan_valid && !plan.refused && cpl_space;
 
@@ -128,7 +126,7 @@ module mrs_mem_rd_port
   // Answer a refused transfer with error beats once every earlier burst is in,
   // so that no read beat of this client can arrive meanwhile
   assign refuse_beat = plan_valid && plan.refused && !cpl_valid;
-  assign refuse_last = (refuse_count_q == COUNT_W'(BEATS - 1));
+  assign refuse_last = (refuse_count_q == plan.last_beat);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

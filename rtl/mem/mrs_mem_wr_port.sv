@@ -119,7 +119,7 @@ module mrs_mem_wr_port
   // Offer the oldest plan once its burst is held
   assign issue_valid = plan_valid && !plan.refused && (whole_q != '0) && cpl_space;
   assign issue_addr  = {plan.page, plan.beat, BEAT_LSB'(0)};
-  assign issue_len   = plan.len;
+  assign issue_len   = plan.last_len;
 
   // Track issued bursts in order for tags
   mrs_fifo #(
@@ -175,7 +175,7 @@ module mrs_mem_wr_port
   assign wr.rsp_error = rsp_error_q;
   assign wr.rsp_tag   = rsp_tag_q;
 
-  assign unused_signals = ^{wr.data_last, plan.next_page, plan.next_len, plan.bursts,
+  assign unused_signals = ^{wr.data_last, plan.next_page, plan.len, plan.last_burst, plan.last_beat,
                             buffer_valid, buffer_count, cpl_count};
 
 endmodule
