@@ -16,9 +16,13 @@ module mem_rd_client
 
   localparam int BEATS = (ID == ID_TILE_READ) ? 512 : 24;
 
+  // Address, beats and format are fixed when the request is taken
   typedef struct {
     mrs_mreq_t req;
     longint    addr;
+    int        beats;
+    bit        bfp;
+    int        extent;
   } xfer_t;
 
   typedef struct {
@@ -40,6 +44,15 @@ module mem_rd_client
     return cfg.dc_owner[slot] == OWNER_ANGLE;
   endfunction
 
+  function automatic int narrow(int count);
+    return (tx_max < count) ? tx_max : count;
+  endfunction
+
+  function automatic bit slot_bfp(int slot);
+    return cfg.ctx[slot].cube_bfp;
+  endfunction
+
+  // Draw a request; in BFP the tile's tx field is a slot pair below ceil(N_tx / 2)
   function automatic xfer_t make_xfer();
     xfer_t x;
     int    slot;
@@ -52,14 +65,80 @@ module mem_rd_client
     x.req.tag  = 4'($urandom);
     if (ID == ID_TILE_READ) begin
       x.req.block = 7'($urandom_range(chance(wide_pct) ? N_BLOCK_MAX - 1 : block_max - 1));
-      x.req.tx    = 4'($urandom_range(chance(wide_pct) ? N_TX_MAX - 1 : tx_max - 1));
-      x.addr      = tile_addr(slot, int'(x.req.block), int'(x.req.tx));
+      if (slot_bfp(slot)) begin
+        int pairs;
+        pairs = ceil_div(int'(cfg.ctx[slot].n_tx), 2);
+        x.req.tx = 4'($urandom_range(chance(wide_pct) ? pairs - 1 : narrow(pairs) - 1));
+      end else begin
+        x.req.tx = 4'($urandom_range(chance(wide_pct) ? N_TX_MAX - 1 : tx_max - 1));
+      end
     end else begin
       x.req.range   = 8'($urandom_range(chance(wide_pct) ? N_RANGE_MAX - 1 : range_max - 1));
       x.req.doppler = 7'($urandom_range(chance(wide_pct) ? N_DOPPLER - 1 : doppler_max - 1));
-      x.addr        = snap_addr(slot, int'(x.req.range), int'(x.req.doppler));
     end
     return x;
+  endfunction
+
+  // Place a request in the format and geometry of its slot's context
+  function automatic xfer_t place(xfer_t x);
+    int slot;
+    slot  = int'(x.req.slot);
+    x.bfp = slot_bfp(slot);
+    if (ID == ID_TILE_READ) begin
+      x.extent = int'(cfg.ctx[slot].n_loop);
+      if (x.bfp) begin
+        x.addr  = bfp_tile_addr(slot, int'(x.req.block), int'(x.req.tx));
+        x.beats = bfp_tile_beats(x.extent);
+      end else begin
+        x.addr  = tile_addr(slot, int'(x.req.block), int'(x.req.tx));
+        x.beats = BEATS;
+      end
+    end else begin
+      x.extent = int'(cfg.ctx[slot].n_tx);
+      if (x.bfp) begin
+        x.addr  = bfp_snap_addr(slot, int'(x.req.range), int'(x.req.doppler));
+        x.beats = bfp_snap_beats(x.extent);
+      end else begin
+        x.addr  = snap_addr(slot, int'(x.req.range), int'(x.req.doppler));
+        x.beats = BEATS;
+      end
+    end
+    return x;
+  endfunction
+
+  // Queue a chosen request after those already drawn
+  function automatic void push_req(mrs_mreq_t req);
+    xfer_t x;
+    x.req = req;
+    req_q.push_back(x);
+  endfunction
+
+  function automatic void expect_bursts(xfer_t x);
+    if (x.bfp && ID == ID_TILE_READ) begin
+      push_tile_bursts(ID, x.addr, x.extent);
+    end else begin
+      push_bursts(ID, x.addr, x.beats);
+    end
+  endfunction
+
+  // Tally a finished BFP transfer for the coverage checks
+  function automatic void count_bfp(pend_t p);
+    if (!p.x.bfp) begin
+      return;
+    end
+    if (p.refused) begin
+      bfp_refused[ID]++;
+      return;
+    end
+    bfp_done[ID]++;
+    if (ID == ID_TILE_READ) begin
+      bfp_tile_loops[p.x.extent]++;
+    end else begin
+      bfp_snap_slots[p.x.extent]++;
+      if (crosses_page(p.x.addr, p.x.beats)) begin
+        bfp_snap_split[p.x.extent]++;
+      end
+    end
   endfunction
 
   // Check one beat against the expected contents and errors
@@ -78,7 +157,7 @@ module mem_rd_client
       fail($sformatf(
            "client %0d: beat %0d tag %0d, expected %0d", ID, beat_index, rd.data_tag, p.x.req.tag));
     end
-    if (rd.data_last != (beat_index == BEATS - 1)) begin
+    if (rd.data_last != (beat_index == p.x.beats - 1)) begin
       fail($sformatf("client %0d: beat %0d last %0b", ID, beat_index, rd.data_last));
     end
     if (rd.data_error != want_error) begin
@@ -101,7 +180,8 @@ module mem_rd_client
     end
     beat_failed |= want_error;
     beat_index++;
-    if (beat_index == BEATS) begin
+    if (beat_index == p.x.beats) begin
+      count_bfp(p);
       if (p.refused) begin
         refused_xfers[ID]++;
       end else if (beat_failed) begin
@@ -130,14 +210,14 @@ module mem_rd_client
         if (in_reset) begin
           first_cycle_accepts++;
         end
-        p.x       = req_q.pop_front();
+        p.x = place(req_q.pop_front());
         p.refused = !owns(int'(p.x.req.slot));
-        p.failed  = 0;
+        p.failed = 0;
         pend_q.push_back(p);
         if (p.refused) begin
           refusal_times[cycle] = 1;
         end else begin
-          push_bursts(ID, p.x.addr, BEATS);
+          expect_bursts(p.x);
         end
       end
 
@@ -159,6 +239,10 @@ module mem_rd_client
 
     in_reset = !rst_n;
     inflight[ID] = req_q.size() + pend_q.size();
+    pending_format[ID] = '{0, 0};
+    foreach (pend_q[i]) begin
+      pending_format[ID][pend_q[i].x.bfp]++;
+    end
   end
 
 endmodule

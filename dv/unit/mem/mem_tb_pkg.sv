@@ -31,6 +31,7 @@ package mem_tb_pkg;
   int range_max = 2;
   int doppler_max = 16;
   int wide_pct = 10;
+  int churn_gap = 0;
 
   // Layout registers, mirrored into the configuration
   longint rc_base[2];
@@ -48,6 +49,20 @@ package mem_tb_pkg;
   int first_cycle_accepts = 0;
   bit refusal_times[longint];
   burst_t exp_bursts[8][$];
+
+  // Loop counts at the edges of the BFP tile bursts
+  localparam int LOOP_EDGES[7] = '{1, 31, 32, 33, 64, 127, 128};
+
+  // Results of BFP runs
+  int pending_format[8][2];
+  longint mixed_cycles = 0;
+  longint mixed_client_cycles[8];
+  int bfp_done[8];
+  int bfp_refused[8];
+  int bfp_tile_loops[int];
+  int bfp_snap_slots[int];
+  int bfp_snap_split[int];
+  int context_changes = 0;
 
   // Memory as the model holds it, and as the testbench expects it
   beat_t model_mem[longint];
@@ -166,6 +181,50 @@ package mem_tb_pkg;
   function automatic longint ring_addr(int entry);
     return ring_base + longint'(entry % (1 << ring_size_log)) * 32;
   endfunction
+
+  // Layout rules of the BFP format
+  function automatic longint bfp_rc_unit_addr(int slot, int b, int p, int l);
+    return rc_base[slot] + ((longint'(b) * 6 + p) * 128 + l) * 128;
+  endfunction
+
+  function automatic longint bfp_tile_addr(int slot, int b, int p);
+    return rc_base[slot] + ((longint'(b) * 6 + p) * 128) * 128;
+  endfunction
+
+  function automatic longint bfp_dc_unit_addr(int slot, int r, int d, int q);
+    return dc_base[slot] + (longint'(r) * 128 + d) * 384 + q * 128;
+  endfunction
+
+  function automatic longint bfp_snap_addr(int slot, int r, int d);
+    return dc_base[slot] + (longint'(r) * 128 + d) * 384;
+  endfunction
+
+  function automatic int ceil_div(int a, int b);
+    return (a + b - 1) / b;
+  endfunction
+
+  function automatic int bfp_tile_beats(int loops);
+    return 4 * loops;
+  endfunction
+
+  function automatic int bfp_snap_beats(int slots);
+    return 4 * ceil_div(slots, 4);
+  endfunction
+
+  // True when a transfer runs past the end of its first 4 KB page
+  function automatic bit crosses_page(longint addr, int beats);
+    return (addr % 4096) + longint'(beats) * AXI_BEAT_BYTES > 4096;
+  endfunction
+
+  // Bursts of a BFP tile: ceil(N_l / 32) bursts of 32 units, the last one shorter
+  function automatic void push_tile_bursts(int id, longint addr, int loops);
+    for (int k = 0; k < ceil_div(loops, 32); k++) begin
+      int unit_count;
+      unit_count = (loops - 32 * k < 32) ? loops - 32 * k : 32;
+      exp_bursts[id].push_back('{addr: addr + longint'(k) * 4096, len: 4 * unit_count - 1});
+    end
+  endfunction
+
 
   // Bursts of a contiguous transfer, cut at every 4 KB boundary
   function automatic void push_bursts(int id, longint addr, int beats);

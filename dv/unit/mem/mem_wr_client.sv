@@ -16,9 +16,11 @@ module mem_wr_client
 
   localparam int BEATS = (ID == ID_RING_WRITE) ? 1 : 4;
 
+  // The address and format are fixed when the request is taken
   typedef struct {
     mrs_mreq_t req;
     longint    addr;
+    bit        bfp;
     beat_t     data[4];
   } xfer_t;
 
@@ -43,7 +45,16 @@ module mem_wr_client
     endcase
   endfunction
 
-  // Draw a transfer on an owned slot, or on any slot when refusals are tested
+  function automatic bit slot_bfp(int slot);
+    return (ID != ID_RING_WRITE) && cfg.ctx[slot].cube_bfp;
+  endfunction
+
+  function automatic int narrow(int count);
+    return (tx_max < count) ? tx_max : count;
+  endfunction
+
+  // Draw a transfer on an owned slot, or on any slot when refusals are tested.
+  // In BFP the range cube's tx is a slot pair and the Doppler cube's group holds four slots.
   function automatic xfer_t make_xfer();
     xfer_t x;
     int    slot;
@@ -57,19 +68,29 @@ module mem_wr_client
     case (ID)
       ID_RC_WRITE: begin
         x.req.block = 7'($urandom_range(chance(wide_pct) ? N_BLOCK_MAX - 1 : block_max - 1));
-        x.req.tx    = 4'($urandom_range(chance(wide_pct) ? N_TX_MAX - 1 : tx_max - 1));
-        x.req.loop  = 7'($urandom);
-        x.addr = rc_unit_addr(slot, int'(x.req.block), int'(x.req.tx), int'(x.req.loop));
+        if (slot_bfp(slot)) begin
+          int pairs;
+          pairs    = ceil_div(int'(cfg.ctx[slot].n_tx), 2);
+          x.req.tx = 4'($urandom_range(chance(wide_pct) ? pairs - 1 : narrow(pairs) - 1));
+        end else begin
+          x.req.tx = 4'($urandom_range(chance(wide_pct) ? N_TX_MAX - 1 : tx_max - 1));
+        end
+        x.req.loop = 7'($urandom);
+        if (slot_bfp(slot)) begin
+          x.req.loop = 7'(int'(x.req.loop) % int'(cfg.ctx[slot].n_loop));
+        end
       end
       ID_DC_WRITE: begin
-        x.req.range = 8'($urandom_range(chance(wide_pct) ? N_RANGE_MAX - 1 : range_max - 1));
+        x.req.range   = 8'($urandom_range(chance(wide_pct) ? N_RANGE_MAX - 1 : range_max - 1));
         x.req.doppler = 7'($urandom_range(chance(wide_pct) ? N_DOPPLER - 1 : doppler_max - 1));
-        x.req.group = 3'($urandom_range(5));
-        x.addr = dc_unit_addr(slot, int'(x.req.range), int'(x.req.doppler), int'(x.req.group));
+        if (slot_bfp(slot)) begin
+          x.req.group = 3'($urandom_range(ceil_div(int'(cfg.ctx[slot].n_tx), 4) - 1));
+        end else begin
+          x.req.group = 3'($urandom_range(5));
+        end
       end
       default: begin
         x.req.entry = 16'($urandom);
-        x.addr = ring_addr(int'(x.req.entry));
       end
     endcase
     for (int i = 0; i < 4; i++) begin
@@ -83,6 +104,34 @@ module mem_wr_client
     x = make_xfer();
     req_q.push_back(x);
     data_q.push_back(x);
+  endfunction
+
+  // Place a request in the format of its slot's context
+  function automatic xfer_t place(xfer_t x);
+    int slot;
+    slot  = int'(x.req.slot);
+    x.bfp = slot_bfp(slot);
+    case (ID)
+      ID_RC_WRITE: begin
+        if (x.bfp) begin
+          x.addr = bfp_rc_unit_addr(slot, int'(x.req.block), int'(x.req.tx), int'(x.req.loop));
+        end else begin
+          x.addr = rc_unit_addr(slot, int'(x.req.block), int'(x.req.tx), int'(x.req.loop));
+        end
+      end
+      ID_DC_WRITE: begin
+        if (x.bfp) begin
+          x.addr =
+              bfp_dc_unit_addr(slot, int'(x.req.range), int'(x.req.doppler), int'(x.req.group));
+        end else begin
+          x.addr = dc_unit_addr(slot, int'(x.req.range), int'(x.req.doppler), int'(x.req.group));
+        end
+      end
+      default: begin
+        x.addr = ring_addr(int'(x.req.entry));
+      end
+    endcase
+    return x;
   endfunction
 
   // A write cut by a reset may or may not have reached memory
@@ -113,6 +162,13 @@ module mem_wr_client
            p.x.addr,
            p.refused || p.failed
            ));
+    end
+    if (p.x.bfp) begin
+      if (p.refused) begin
+        bfp_refused[ID]++;
+      end else begin
+        bfp_done[ID]++;
+      end
     end
     if (p.refused) begin
       refused_xfers[ID]++;
@@ -147,9 +203,9 @@ module mem_wr_client
         if (in_reset) begin
           first_cycle_accepts++;
         end
-        p.x       = req_q.pop_front();
+        p.x = place(req_q.pop_front());
         p.refused = !owns(int'(p.x.req.slot));
-        p.failed  = beat_error(p.x.addr / AXI_BEAT_BYTES);
+        p.failed = beat_error(p.x.addr / AXI_BEAT_BYTES);
         pend_q.push_back(p);
         if (p.refused) begin
           refusal_times[cycle] = 1;
@@ -193,6 +249,10 @@ module mem_wr_client
 
     in_reset = !rst_n;
     inflight[ID] = req_q.size() + data_q.size() + pend_q.size();
+    pending_format[ID] = '{0, 0};
+    foreach (pend_q[i]) begin
+      pending_format[ID][pend_q[i].x.bfp]++;
+    end
   end
 
 endmodule

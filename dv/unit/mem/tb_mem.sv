@@ -12,6 +12,7 @@ module tb_mem;
   logic core_rst_n;
 
   string  test_name;
+  bit     bfp_run;
   int     cycles;
   longint refusal_pulses;
   int     resets_block;
@@ -100,14 +101,27 @@ module tb_mem;
     .rd   (snap_rd)
   );
 
-  // Count cycles between edges, and refusal pulses
+  // Count cycles between edges, refusal pulses, and cycles with transfers of
+  // both formats in the engine, overall and per client
   always @(negedge clk) begin
     cycle++;
   end
 
   always @(posedge clk) begin
+    int formats[2];
     if (core_rst_n && evt.owner_refused) begin
       refusal_pulses++;
+    end
+    formats = '{0, 0};
+    for (int i = 0; i < 5; i++) begin
+      formats[0] += pending_format[i][0];
+      formats[1] += pending_format[i][1];
+      if (pending_format[i][0] != 0 && pending_format[i][1] != 0) begin
+        mixed_client_cycles[i]++;
+      end
+    end
+    if (formats[0] != 0 && formats[1] != 0) begin
+      mixed_cycles++;
     end
   end
 
@@ -160,6 +174,70 @@ module tb_mem;
       cfg.dc_owner[s] = mrs_owner_e'($urandom_range(3));
     end
     @(posedge clk);
+  endtask
+
+  // Readers own both slots, so that one read client has both formats in flight
+  task automatic set_reader_owners();
+    @(negedge clk);
+    for (int s = 0; s < 2; s++) begin
+      cfg.rc_owner[s] = OWNER_DOPPLER;
+      cfg.dc_owner[s] = OWNER_ANGLE;
+    end
+    @(posedge clk);
+  endtask
+
+  // Format and geometry of a slot's context, changed between clock edges
+  task automatic set_context(int slot, bit bfp, int loops, int slots);
+    @(negedge clk);
+    cfg.ctx[slot].cube_bfp = bfp;
+    cfg.ctx[slot].n_loop   = 8'(loops);
+    cfg.ctx[slot].n_tx     = 4'(slots);
+    @(posedge clk);
+    $display("[%0d] slot %0d: %0s, N_l %0d, N_tx %0d", cycle, slot, bfp ? "BFP" : "16-bit", loops,
+             slots);
+  endtask
+
+  // Draw a geometry, with the loop counts at the burst edges drawn often
+  task automatic draw_context(int slot, bit bfp);
+    int loops;
+    int edge_index;
+    edge_index = rand_range(0, $size(LOOP_EDGES) - 1);
+    loops      = chance(50) ? LOOP_EDGES[edge_index] : rand_range(1, N_LOOP_MAX);
+    set_context(slot, bfp, loops, rand_range(1, N_TX_MAX));
+  endtask
+
+  // Formats of the two slots in one phase of a BFP run
+  task automatic draw_formats(int phase);
+    case (phase % 4)
+      0: begin
+        draw_context(0, 1);
+        draw_context(1, 1);
+      end
+      1: begin
+        draw_context(0, 1);
+        draw_context(1, 0);
+      end
+      2: begin
+        draw_context(0, 0);
+        draw_context(1, 1);
+      end
+      default: begin
+        draw_context(0, chance(50));
+        draw_context(1, chance(50));
+      end
+    endcase
+  endtask
+
+  // Change one slot's context now and then while requests are in flight, until
+  // the gap is set back to zero
+  task automatic churn_contexts();
+    while (churn_gap > 0) begin
+      repeat (rand_range(churn_gap / 2, churn_gap)) @(posedge clk);
+      if (churn_gap > 0) begin
+        draw_context(rand_range(0, 1), chance(50));
+        context_changes++;
+      end
+    end
   endtask
 
   task automatic set_traffic(int tile, int snap, int rc, int dc, int ring);
@@ -292,6 +370,22 @@ module tb_mem;
     $display("  outstanding at the port: %0d reads, %0d writes at most", u_model.max_reads,
              u_model.max_writes);
     $display("  R beats of different IDs interleaved: %0s", u_model.r_interleaved ? "yes" : "no");
+    if (bfp_run) begin
+      for (int i = 0; i < 5; i++) begin
+        $display("  %-20s %0d in BFP, %0d of them refused", names[i], bfp_done[i] + bfp_refused[i],
+                 bfp_refused[i]);
+      end
+      foreach (bfp_tile_loops[n]) begin
+        $display("  BFP tile reads of N_l %0d: %0d", n, bfp_tile_loops[n]);
+      end
+      foreach (bfp_snap_slots[n]) begin
+        $display("  BFP snapshots of N_tx %0d: %0d, %0d across 4 KB", n, bfp_snap_slots[n],
+                 bfp_snap_split.exists(n) ? bfp_snap_split[n] : 0);
+      end
+      $display("  cycles with both formats in flight: %0d, %0d in tile and %0d in snapshot reads",
+               mixed_cycles, mixed_client_cycles[ID_TILE_READ], mixed_client_cycles[ID_SNAP_READ]);
+      $display("  context changes in flight: %0d", context_changes);
+    end
   endtask
 
   // Tests
@@ -347,6 +441,9 @@ module tb_mem;
       end else begin
         set_random_owners();
       end
+      if (bfp_run) begin
+        draw_formats(phase);
+      end
       random_knobs();
       foreach (max_inflight[i]) begin
         max_inflight[i] = rand_range(2, 8);
@@ -375,6 +472,9 @@ module tb_mem;
       // The last phase also sends requests that are refused
       any_slot = (phase == 3);
       set_owners(phase[0]);
+      if (bfp_run) begin
+        draw_formats(phase);
+      end
       random_knobs();
       foreach (max_inflight[i]) begin
         max_inflight[i] = rand_range(2, 10);
@@ -410,6 +510,175 @@ module tb_mem;
       fail("a reset case was not reached");
     end
   endtask
+
+  // Random traffic in both formats: both slots BFP, one of each either way
+  // round, a flood of short transfers, contexts changed in flight, and readers
+  // that own both slots
+  task automatic test_bfp_traffic();
+    err_permille = 50;
+    any_slot = 0;
+    for (int phase = 0; phase < 6; phase++) begin
+      draw_formats(phase);
+      random_knobs();
+      foreach (max_inflight[i]) begin
+        max_inflight[i] = rand_range(2, 12);
+      end
+      lat_min = 80;
+      lat_max = 120;
+      case (phase)
+        2: begin
+          set_owners(0);
+          arready_pct                 = 100;
+          awready_pct                 = 100;
+          wready_pct                  = 100;
+          rvalid_pct                  = 100;
+          bvalid_pct                  = 100;
+          lat_min                     = 110;
+          max_inflight[ID_SNAP_READ]  = 64;
+          max_inflight[ID_RING_WRITE] = 64;
+          foreach (data_pct[i]) data_pct[i] = 100;
+          set_traffic(0, 100, 10, 10, 100);
+        end
+        4: begin
+          set_owners(0);
+          churn_gap = 400;
+          fork
+            churn_contexts();
+          join_none
+          set_traffic(rand_range(1, 5), rand_range(5, 40), rand_range(5, 40), rand_range(5, 40),
+                      rand_range(2, 30));
+        end
+        5: begin
+          set_reader_owners();
+          set_traffic(rand_range(2, 6), rand_range(10, 40), 0, 0, rand_range(2, 30));
+        end
+        default: begin
+          set_owners(phase[0]);
+          set_traffic(rand_range(1, 5), rand_range(5, 40), rand_range(5, 40), rand_range(5, 40),
+                      rand_range(2, 30));
+        end
+      endcase
+      $display("[%0d] phase %0d", cycle, phase);
+      run_phase(cycles / 6);
+      churn_gap = 0;
+    end
+    if (u_model.max_reads != MAX_RD_OUTSTANDING || u_model.max_writes != MAX_WR_OUTSTANDING) begin
+      fail($sformatf(
+           "outstanding limits not reached: %0d reads, %0d writes",
+           u_model.max_reads,
+           u_model.max_writes
+           ));
+    end
+    if (context_changes == 0) begin
+      fail("no context changed while transfers were in flight");
+    end
+    check_bfp_reached(1);
+  endtask
+
+  // Draw a snapshot request whose BFP read does or does not cross a 4 KB boundary
+  function automatic mrs_mreq_t snap_request(int slot, bit across);
+    mrs_mreq_t req;
+    int        beats;
+    beats = bfp_snap_beats(int'(cfg.ctx[slot].n_tx));
+    req   = '0;
+    for (int n = 0; n < 1000; n++) begin
+      longint addr;
+      req.range   = 8'($urandom_range(N_RANGE_MAX - 1));
+      req.doppler = 7'($urandom_range(N_DOPPLER - 1));
+      addr        = bfp_snap_addr(slot, int'(req.range), int'(req.doppler));
+      if (crosses_page(addr, beats) == across) begin
+        break;
+      end
+    end
+    req.slot = slot[0];
+    req.tag  = 4'($urandom);
+    return req;
+  endfunction
+
+  function automatic mrs_mreq_t tile_request(int slot, int pairs);
+    mrs_mreq_t req;
+    req       = '0;
+    req.slot  = slot[0];
+    req.block = 7'($urandom_range(N_BLOCK_MAX - 1));
+    req.tx    = 4'($urandom_range(pairs - 1));
+    req.tag   = 4'($urandom);
+    return req;
+  endfunction
+
+  // Chosen tile and snapshot reads: every loop count at a burst edge and every
+  // slot count, with snapshots on both sides of a 4 KB boundary, while the
+  // other slot reads in the 16-bit format
+  task automatic test_bfp_shapes();
+    err_permille = 20;
+    any_slot = 0;
+    set_reader_owners();
+    random_knobs();
+    for (int bfp_slot = 0; bfp_slot < 2; bfp_slot++) begin
+      int other;
+      other = 1 - bfp_slot;
+      draw_context(other, 0);
+      foreach (LOOP_EDGES[k]) begin
+        int slots;
+        slots = rand_range(1, N_TX_MAX);
+        set_context(bfp_slot, 1, LOOP_EDGES[k], slots);
+        for (int n = 0; n < 3; n++) begin
+          u_tile.push_req(tile_request(bfp_slot, ceil_div(slots, 2)));
+          u_tile.push_req(tile_request(other, N_TX_MAX));
+        end
+        quiesce();
+      end
+      for (int slots = 1; slots <= N_TX_MAX; slots++) begin
+        set_context(bfp_slot, 1, rand_range(1, N_LOOP_MAX), slots);
+        for (int n = 0; n < 4; n++) begin
+          u_snap.push_req(snap_request(bfp_slot, n[0] && bfp_snap_beats(slots) > 4));
+          u_snap.push_req(snap_request(other, 0));
+        end
+        quiesce();
+      end
+    end
+    foreach (LOOP_EDGES[k]) begin
+      if (!bfp_tile_loops.exists(LOOP_EDGES[k])) begin
+        fail($sformatf("no BFP tile read of N_l %0d", LOOP_EDGES[k]));
+      end
+    end
+    for (int slots = 1; slots <= N_TX_MAX; slots++) begin
+      if (!bfp_snap_slots.exists(slots)) begin
+        fail($sformatf("no BFP snapshot of N_tx %0d", slots));
+      end
+      if (bfp_snap_beats(slots) > 4 && !bfp_snap_split.exists(slots)) begin
+        fail($sformatf("no BFP snapshot of N_tx %0d across 4 KB", slots));
+      end
+    end
+    if (mixed_client_cycles[ID_TILE_READ] == 0 || mixed_client_cycles[ID_SNAP_READ] == 0) begin
+      fail("reads of both formats were never in flight together");
+    end
+  endtask
+
+  // Every client moved BFP transfers, snapshots crossed 4 KB, and both formats
+  // were in flight together, also within one read client when the test gives
+  // readers both slots
+  function automatic void check_bfp_reached(bit per_client);
+    int splits;
+    splits = 0;
+    foreach (bfp_snap_split[n]) begin
+      splits += bfp_snap_split[n];
+    end
+    foreach (bfp_done[i]) begin
+      if (i != ID_RING_WRITE && i < 5 && bfp_done[i] == 0) begin
+        fail($sformatf("ID %0d: no BFP transfer completed", i));
+      end
+    end
+    if (splits == 0) begin
+      fail("no BFP snapshot crossed 4 KB");
+    end
+    if (mixed_cycles == 0) begin
+      fail("the two formats were never in flight together");
+    end
+    if (per_client && (mixed_client_cycles[ID_TILE_READ] == 0
+                       || mixed_client_cycles[ID_SNAP_READ] == 0)) begin
+      fail("reads of both formats were never in flight together");
+    end
+  endfunction
 
   task automatic test_bandwidth();
     longint r0;
@@ -452,6 +721,7 @@ module tb_mem;
     if (!$value$plusargs("cycles=%d", cycles)) begin
       cycles = 20000;
     end
+    bfp_run = (test_name.len() > 4) && (test_name.substr(0, 3) == "bfp_");
     refusal_pulses = 0;
     resets_block = 0;
     resets_axi = 0;
@@ -460,6 +730,10 @@ module tb_mem;
       gen_pct[i]      = 0;
       data_pct[i]     = 100;
       max_inflight[i] = 4;
+    end
+    // Snapshot cells with Doppler bins 10 and 21 cross 4 KB in BFP
+    if (bfp_run) begin
+      doppler_max = 32;
     end
     $display("[%0d] mem test %s, %0d cycles", cycle, test_name, cycles);
 
@@ -480,6 +754,18 @@ module tb_mem;
       "refusal": test_refusal();
       "reset": test_reset();
       "bandwidth": test_bandwidth();
+      "bfp_traffic": test_bfp_traffic();
+      "bfp_shapes": test_bfp_shapes();
+      "bfp_refusal": begin
+        test_refusal();
+        if (bfp_refused[ID_TILE_READ] == 0 || bfp_refused[ID_SNAP_READ] == 0) begin
+          fail("no BFP read was refused");
+        end
+      end
+      "bfp_reset": begin
+        test_reset();
+        check_bfp_reached(0);
+      end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -20,12 +20,12 @@ $(MEM_SIM): $(MEM_SRCS) dv/unit/mem/unit.mk
 	  $(MEM_SRCS)
 
 # Each line of the case file runs one test on its own seed; the refusal and
-# reset tests turn off the assertion that flags refused requests
+# reset tests of both formats turn off the assertion that flags refused requests
 test-mem: $(MEM_SIM)
 	@echo "== mem: run"
 	@grep -v '^#' $(MEM_CASES) | while read test seed cycles; do \
 	  extra=""; \
-	  if [ "$$test" = refusal ] || [ "$$test" = reset ]; then extra=+mrs_mem_refusal_expected; fi; \
+	  case "$$test" in *refusal|*reset) extra=+mrs_mem_refusal_expected;; esac; \
 	  echo "== mem: $$test, seed $$seed, $$cycles cycles"; \
 	  $(MEM_SIM) $(VL_RUN) +verilator+seed+$$seed +test=$$test +cycles=$$cycles $$extra \
 	    || exit 1; \
@@ -38,9 +38,9 @@ MEM_SOAK_CYCLES ?= 400000
 soak-mem: $(MEM_SIM)
 	@echo "== mem: soak"
 	@for seed in $(MEM_SOAK_SEEDS); do \
-	  for test in traffic refusal reset; do \
+	  for test in traffic refusal reset bfp_traffic bfp_refusal bfp_reset; do \
 	    extra=""; \
-	    if [ "$$test" != traffic ]; then extra=+mrs_mem_refusal_expected; fi; \
+	    case "$$test" in *refusal|*reset) extra=+mrs_mem_refusal_expected;; esac; \
 	    echo "== mem: $$test, seed $$seed, $(MEM_SOAK_CYCLES) cycles"; \
 	    $(MEM_SIM) $(VL_RUN) +verilator+seed+$$seed +test=$$test +cycles=$(MEM_SOAK_CYCLES) \
 	      $$extra || exit 1; \
