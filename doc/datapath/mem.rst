@@ -76,7 +76,11 @@ Requests
 You present ``req_valid`` with ``req`` and hold both unchanged until
 ``req_ready`` is high. The engine takes one request per cycle from each client,
 and ``req_ready`` is low while the engine is in reset. Ownership is checked
-against the owners of the cycle in which the request is taken.
+against the owners of the cycle in which the request is taken, and the format,
+``N_LOOP`` and ``N_TX`` are read from the slot's context in that cycle too. A
+context that changes later does not affect a transfer that was already taken,
+so transfers of both formats can be in flight together, also within one
+client.
 
 A read client must present a request only when it has room for every beat of
 the transfer, because read beats are never stalled.
@@ -95,12 +99,13 @@ Every transfer of a client completes in the order that its requests were taken.
 Transfers of different clients are not ordered.
 
 A read completes as ``data_valid`` beats, in address order, with
-``data_last`` on the last beat of the transfer (beat 512 of a tile, beat 24 of a
-snapshot). Beats can have gaps between them, and the beats of different read
-clients can arrive in the same cycle. ``data_error`` is set on each beat whose
-RRESP was SLVERR or DECERR. Because a burst never leaves its 4 KB page, an error
-page marks every beat of that burst, and for a split snapshot only the beats of
-the failing burst.
+``data_last`` on the last beat of the transfer. In the 16-bit format that is
+beat 512 of a tile and beat 24 of a snapshot, and in the BFP format beat
+``4 N_l`` of a tile and beat ``4 ceil(N_tx / 4)`` of a snapshot. Beats can have
+gaps between them, and the beats of different read clients can arrive in the
+same cycle. ``data_error`` is set on each beat whose RRESP was SLVERR or DECERR.
+Because a burst never leaves its 4 KB page, an error page marks every beat of
+that burst, and for a split snapshot only the beats of the failing burst.
 
 A write completes as one cycle of ``rsp_valid``, with ``rsp_error`` set when
 BRESP was SLVERR or DECERR. There is no ready on either completion.
@@ -149,8 +154,8 @@ on AXI, and ``evt.owner_refused`` is high in the cycle after the request is take
 (one cycle, also when several clients are refused together). The refused transfer still completes in its client's order,
 once every earlier transfer of that client has completed:
 
-* a refused read gives all its beats, with data zero and ``data_error`` set, one
-  per cycle;
+* a refused read gives all its beats, as many as its format and geometry give
+  an issued read, with data zero and ``data_error`` set, one per cycle;
 * a refused write takes its beats from the data channel as usual, drops them,
   and gives a response with ``rsp_error`` set.
 
