@@ -215,3 +215,52 @@ target.
      - datapath, DML; interface, Frame summary
      - ``test-dml``, ``top-stall``
      - ``mrs_dml_cover.dml2_request_cap_reached``
+   * - BFP encoder and decoder: every scale boundary, rounding ties, -32,768,
+       zero blocks, peaks just above 32 and just below 64 steps, exponents above
+       9 and reserved bits on read, one to 16 lanes, stalls and reset
+     - datapath, Block floating point
+     - ``test-bfp``, ``formal`` (bfp: no clamp, decode within half a step)
+     - ``mrs_top_cover.bfp_exponent_0`` to ``bfp_exponent_9``
+   * - BFP range-cube units: slot pairs, zero blocks for an odd slot count,
+       format switch between frames, aborts
+     - interface, Cube format; datapath, Range FFT
+     - ``test-range_fft``, ``top-bfp_geometry``
+     - ``mrs_top_cover.admitted_bfp``
+   * - BFP layouts and transfer lengths: tiles to loop ``N_l``, snapshots of
+       4, 8 or 12 beats across 4 KB, both formats in flight
+     - interface, Cube format; datapath, Memory engine
+     - ``test-mem`` (``bfp_*`` runs), ``top-bfp_geometry``
+     - ``mrs_top_cover.format_change_in_flight``
+   * - BFP Doppler passes of four slots, zero blocks past ``N_tx``, NCI before
+       encoding, tile read and format errors
+     - datapath, Doppler FFT and NCI
+     - ``test-doppler``, ``test-chain``, ``top-bfp_errors``
+     - ``mrs_top_cover.format_error_on_tile``
+   * - BFP snapshots decoded before calibration, error beats and format errors
+     - datapath, Snapshot fetch and calibration
+     - ``test-snap``, ``top-bfp_errors``
+     - ``mrs_top_cover.format_error_on_snapshot``
+   * - ``CUBE_FORMAT``, ``CNT_FORMAT_ERRORS``, ``ERR_STATUS.FORMAT``, record
+       flag 6 and summary flag 8
+     - interface, Registers, Descriptor ring
+     - ``test-ctrl``, ``test-pcw``, ``top-bfp_errors``
+     -
+   * - Only written blocks read: BFP frames over cube buffers filled with random
+       data, ``N_tx`` of 1, 3, 5, 7, 8 and 12 with ``N_l`` below 128
+     - interface, Cube format
+     - ``top-bfp_geometry``
+     - ``mrs_top_cover.admitted_bfp``
+   * - 16-bit and BFP frames in flight together, on the same slots
+     - interface, Cube format
+     - ``top-bfp_switch``, ``test-ctrl``
+     - ``mrs_top_cover.admitted_16bit``, ``mrs_top_cover.format_change_in_flight``
+   * - ``rst_n`` alone in a BFP frame, list overflow in BFP
+     - interface, Resets
+     - ``top-resets_bfp``, ``top-overflow_bfp`` (not CI)
+     -
+   * - BFP figures: chain SQNR, DML accuracy through the BFP Doppler cube,
+       frame latency
+     - datapath, Block floating point
+     - ``sqnr-bfp``, ``dml-single-bfp``, ``dml-pair-bfp``, ``latency-bfp``,
+       ``latency-cap-bfp`` (not CI)
+     -
