@@ -14,6 +14,7 @@ rtl/doppler/mrs_doppler_fft.sv
 rtl/doppler/mrs_doppler_rot.sv
 rtl/doppler/mrs_doppler_post.sv
 rtl/doppler/mrs_doppler_outbuf.sv
+rtl/doppler/mrs_doppler_encode.sv
 rtl/doppler/mrs_doppler_drain.sv
 rtl/doppler/mrs_doppler_nci.sv
 rtl/doppler/mrs_doppler.sv

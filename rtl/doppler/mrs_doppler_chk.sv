@@ -57,7 +57,38 @@ module mrs_doppler_chk
   input logic [      TAU_W-1:0] fft_in_tau,
   input logic [            6:0] dc_outstanding,
   input logic [            8:0] tile_beat,
-  input logic                   expect_valid
+  input logic [            8:0] tile_last_beat,
+  input logic                   expect_valid,
+
+  // BFP format
+  input logic                   bfp,
+  input logic                   check_valid,
+  input logic                   check_ready,
+  input logic [            1:0] decode_valid,
+  input logic [            1:0] decode_ready,
+  input logic                   format_error,
+  input logic                   read_error,
+  input logic [            1:0] stage_space,
+  input logic [            1:0] stage_credit,
+  input logic [  BIN_CNT_W-1:0] bins_ready,
+  input logic                   feed_group_start,
+  input logic                   stage_rd_en,
+  input logic                   stage_rd_buffer,
+  input logic                   group_ready,
+  input logic                   group_take,
+  input logic                   encode_active,
+  input logic [   REGION_W-1:0] encode_region,
+  input logic [    REGIONS-1:0] region_busy,
+  input logic [    REGIONS-1:0] region_free,
+  input logic                   block_wr_en,
+  input logic [   REGION_W-1:0] block_wr_region,
+  input logic                   block_rd_en,
+  input logic [   REGION_W-1:0] block_rd_region,
+  input logic                   drain_row_busy,
+  input logic                   enc_in_valid,
+  input logic                   enc_in_ready,
+  input logic                   enc_fifo_ready,
+  input logic                   enc_fifo_push
 );
 
   default clocking @(posedge clk);
@@ -87,7 +118,7 @@ module mrs_doppler_chk
   a_tile_data_expected :
   assert property (tile_data_valid |-> expect_valid);
   a_tile_last_at_end :
-  assert property (tile_data_valid |-> tile_data_last == (tile_beat == 9'd511));
+  assert property (tile_data_valid |-> tile_data_last == (tile_beat == tile_last_beat));
 
   // Responses only for writes in flight, and a bounded number in flight
   a_dc_rsp_expected :
@@ -133,6 +164,50 @@ module mrs_doppler_chk
   a_drained_when_idle :
   assert property (idle |-> !dc_data_valid);
 
+  // Decoders are never stalled: the tile check and the feed take one block per cycle
+  a_check_ready :
+  assert property (check_valid |-> check_ready);
+  a_check_bfp_only :
+  assert property (check_valid |-> bfp);
+  a_decode_ready :
+  assert property (decode_valid != '0 |-> decode_ready == 2'b11);
+  a_decode_bfp_only :
+  assert property (decode_valid != '0 |-> bfp);
+
+  // Read and format errors come once per tile, a format error with its read error
+  a_format_with_read_error :
+  assert property (format_error |-> read_error && bfp);
+
+  // Staging buffers: credits conserved, the feed writes one while the encoder reads
+  // the other
+  a_stage_buffers :
+  assert property (run |-> 3'(stage_space) + 3'(stage_credit) <= 3'(STAGE_BUFFERS));
+  a_stage_taken :
+  assert property (feed_group_start |-> stage_space != '0);
+  a_stage_exclusive :
+  assert property (out_wr_valid && bfp && stage_rd_en |-> out_wr_half != stage_rd_buffer);
+  a_stage_queue :
+  assert property (enc_fifo_push |-> enc_fifo_ready);
+  a_group_ready :
+  assert property (group_take |-> group_ready && !region_busy[encode_region]);
+
+  // Block regions: written and read only while held, freed once, a row never read
+  // and written in one cycle
+  a_region_write_held :
+  assert property (block_wr_en |-> region_busy[block_wr_region]);
+  a_region_read_held :
+  assert property (block_rd_en |-> region_busy[block_rd_region]);
+  a_region_free_held :
+  assert property ((region_free & ~region_busy) == '0);
+  a_region_index :
+  assert property ((block_wr_en |-> block_wr_region < REGION_W'(REGIONS))
+                   and (block_rd_en |-> block_rd_region < REGION_W'(REGIONS)));
+  a_row_exclusive :
+  assert property (block_wr_en && block_rd_en
+                   |-> block_wr_region[REGION_W-1:1] != block_rd_region[REGION_W-1:1]);
+  a_bins_bound :
+  assert property (bins_ready <= BIN_CNT_W'(REGIONS));
+
   // Interesting moments
   c_tile_backpressure :
   cover property (tile_req_valid && !tile_req_ready);
@@ -146,5 +221,15 @@ module mrs_doppler_chk
   cover property (read_defer && read_open);
   c_outstanding_full :
   cover property (dc_outstanding == 7'd64);
+  c_format_error :
+  cover property (format_error);
+  c_stage_waits :
+  cover property (bfp && run && stage_space == '0 && stage_credit != '0);
+  c_region_waits :
+  cover property (group_ready && !encode_active && region_busy[encode_region]);
+  c_row_shared :
+  cover property (drain_row_busy);
+  c_encoder_stalls :
+  cover property (enc_in_valid && !enc_in_ready);
 
 endmodule

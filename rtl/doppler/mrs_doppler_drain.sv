@@ -8,18 +8,29 @@ module mrs_doppler_drain
   input logic rst_n,
 
   // Frame
-  input logic                   clear,
-  input logic                   run,
-  input logic                   slot,
-  input logic [BLOCK_CNT_W-1:0] blocks,
-  input logic [     PAIR_W-1:0] pairs,
+  input logic                    clear,
+  input logic                    run,
+  input logic                    bfp,
+  input logic                    slot,
+  input logic [ BLOCK_CNT_W-1:0] blocks,
+  input logic [      PAIR_W-1:0] pairs,
+  input logic [GROUP_SLOT_W-1:0] last_slot,
 
-  // Buffer halves
+  // Buffer halves, or in the BFP format the encoded bins of a pass
   input  logic pass_ready,
   output logic pass_start,
   output logic pass_done,
   output logic finished,
   output logic idle,
+
+  // Block regions (BFP format)
+  output logic                           block_rd_en,
+  output logic           [ REGION_W-1:0] block_rd_region,
+  output logic           [DOPPLER_W-1:0] block_rd_doppler,
+  input  mrs_bfp_block_t                 block_rd_data,
+  input  logic                           block_wr_en,
+  input  logic           [ REGION_W-1:0] block_wr_region,
+  output logic           [  REGIONS-1:0] region_free,
 
   // Output buffer reads
   output logic                     rd_en,
@@ -49,6 +60,7 @@ module mrs_doppler_drain
   localparam int unsigned OUTSTANDING_MAX = 64;
   localparam int unsigned OUTSTANDING_W = $clog2(OUTSTANDING_MAX + 1);
   localparam logic [DRAIN_W-1:0] COUNT_LAST = '1;
+  localparam logic [DRAIN_W-2:0] BIN_LAST = '1;
 
   typedef struct packed {
     logic [RANGE_W-1:0]   range;
@@ -92,12 +104,21 @@ module mrs_doppler_drain
   logic  [              1:0] group_q;
   logic                      first_pair_q;
   logic                      last_pair_q;
+  logic                      bin;
+  logic  [     REGION_W-1:0] base;
+  logic  [ GROUP_SLOT_W-1:0] pass_last_slot;
+  logic  [ GROUP_SLOT_W-1:0] beat_slot;
+  logic                      block_needed;
+  logic                      row_busy;
+  logic                      count_end;
+  logic                      advance;
+  logic                      zero_q;
 
   mrs_doppler_pass_cnt u_pass (
     .clk     (clk),
     .rst_n   (rst_n),
     .clear   (clear),
-    .advance (pass_done),
+    .advance (advance),
     .blocks  (blocks),
     .pairs   (pairs),
     .block   (block),
@@ -109,11 +130,25 @@ module mrs_doppler_drain
   assign first_pair = (pair == '0);
   assign last_pair  = (pair == pairs - PAIR_W'(1));
 
-  // Drain a written half cell by cell, four beats per cell
+  // Drain a written half cell by cell, four beats per cell. In the BFP format a drain
+  // pass is one bin of a pass, and beat j of a cell is the block of slot j of the
+  // group, or a zero block for a slot at or past N_tx.
+  assign pass_last_slot = last_pair ? last_slot : GROUP_SLOT_W'(BFP_GROUP_SLOTS - 1);
+  assign beat_slot = count[GROUP_SLOT_W-1:0];
+  assign block_needed = bfp && (beat_slot <= pass_last_slot);
+  assign block_rd_region = region_of(base, {beat_slot, bin});
+  assign block_rd_doppler = count[DOPPLER_W+1:2];
+
+  // Leave a block row to the encoder in a cycle that it writes there
+  assign row_busy = block_needed && block_wr_en
+                  && (block_wr_region[REGION_W-1:1] == block_rd_region[REGION_W-1:1]);
+
   assign pass_start = !active && run && !finished && pass_ready;
-  assign data_room  = data_push_ready && !(issue_q && (data_count == DATA_CNT_W'(DATA_DEPTH - 1)));
-  assign issue      = active && data_room && ((rd_group != '0) || req_room);
-  assign pass_done  = issue && (count == COUNT_LAST);
+  assign data_room = data_push_ready && !(issue_q && (data_count == DATA_CNT_W'(DATA_DEPTH - 1)));
+  assign issue = active && data_room && ((rd_group != '0) || req_room) && !row_busy;
+  assign count_end = bfp ? (count[DRAIN_W-2:0] == BIN_LAST) : (count == COUNT_LAST);
+  assign advance = issue && count_end && (!bfp || bin);
+  assign pass_done = issue && count_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
@@ -124,20 +159,46 @@ module mrs_doppler_drain
       count  <= '0;
     end else if (issue) begin
       count <= count + 1'b1;
-      if (count == COUNT_LAST) begin
+      if (count_end) begin
         active <= 1'b0;
       end
     end
   end
 
-  assign rd_en          = issue;
+  // Bin and region base of the BFP pass
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      bin  <= 1'b0;
+      base <= '0;
+    end else if (bfp && pass_done) begin
+      bin <= !bin;
+      if (bin) begin
+        base <= next_base(base);
+      end
+    end
+  end
+
+  // Free the regions of a bin once its last block has been read
+  always_comb begin
+    region_free = '0;
+    if (bfp && pass_done) begin
+      for (int position = 0; position < BFP_GROUP_SLOTS; position++) begin
+        if (GROUP_SLOT_W'(position) <= pass_last_slot) begin
+          region_free[region_of(base, {GROUP_SLOT_W'(position), bin})] = 1'b1;
+        end
+      end
+    end
+  end
+
+  assign rd_en          = issue && !bfp;
   assign rd_half        = half;
   assign rd_cell        = count[DRAIN_W-1:2];
   assign rd_group       = count[1:0];
+  assign block_rd_en    = issue && block_needed;
 
   // One write request per cell
   assign req_push       = issue && (rd_group == '0);
-  assign req_in.range   = {block, rd_cell[CELL_W-1]};
+  assign req_in.range   = {block, bfp ? bin : rd_cell[CELL_W-1]};
   assign req_in.doppler = rd_cell[DOPPLER_W-1:0];
   assign req_in.group   = pair;
 
@@ -184,6 +245,7 @@ module mrs_doppler_drain
 
   always_ff @(posedge clk) begin
     if (issue) begin
+      zero_q       <= !block_needed;
       range_q      <= {block, rd_cell[CELL_W-1]};
       doppler_q    <= rd_cell[DOPPLER_W-1:0];
       group_q      <= rd_group;
@@ -194,8 +256,14 @@ module mrs_doppler_drain
 
   always_comb begin
     data_in.last = (group_q == 2'd3);
-    for (int channel = 0; channel < OUT_BANKS; channel++) begin
-      data_in.data[channel*$bits(mrs_cplx16_t)+:$bits(mrs_cplx16_t)] = rd_data[channel];
+    if (!bfp) begin
+      for (int channel = 0; channel < OUT_BANKS; channel++) begin
+        data_in.data[channel*$bits(mrs_cplx16_t)+:$bits(mrs_cplx16_t)] = rd_data[channel];
+      end
+    end else if (zero_q) begin
+      data_in.data = '0;
+    end else begin
+      data_in.data = block_rd_data;
     end
   end
 
@@ -219,7 +287,8 @@ module mrs_doppler_drain
   assign dc_wr.data       = data_head.data;
   assign dc_wr.data_last  = data_head.last;
 
-  assign beat_valid       = issue_q;
+  // The BFP format sums its power before the encoder
+  assign beat_valid       = issue_q && !bfp;
   assign beat_data        = rd_data;
   assign beat_range       = range_q;
   assign beat_doppler     = doppler_q;

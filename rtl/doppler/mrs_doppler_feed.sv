@@ -1,4 +1,4 @@
-// Doppler transform feed: tile reads, zero padding and window
+// Doppler transform feed: tile reads, BFP decoding, zero padding and window
 
 module mrs_doppler_feed
   import mrs_pkg::*;
@@ -7,27 +7,32 @@ module mrs_doppler_feed
   input logic clk,
   input logic rst_n,
 
-  // Frame
-  input logic                   clear,
-  input logic                   run,
-  input logic [BLOCK_CNT_W-1:0] blocks,
-  input logic [     PAIR_W-1:0] pairs,
-  input logic [            7:0] n_loop,
+  // Frame; a pass is a slot pair, or a group of four slots in the BFP format
+  input logic                    clear,
+  input logic                    run,
+  input logic                    bfp,
+  input logic [ BLOCK_CNT_W-1:0] blocks,
+  input logic [      PAIR_W-1:0] pairs,
+  input logic [GROUP_SLOT_W-1:0] last_slot,
+  input logic [             7:0] n_loop,
 
-  // Buffer halves
-  input  logic                  tiles_ready,
-  input  logic                  out_free,
-  input  logic [TILE_SLOTS-1:0] tile_zero,
-  output logic                  pass_start,
-  output logic                  pass_end,
-  output logic                  tile_take,
-  output logic                  tile_release,
+  // Buffer credits
+  input  logic [TILE_SLOT_W-1:0] tile_credit,
+  input  logic                   out_free,
+  input  logic                   stage_free,
+  input  logic [ TILE_SLOTS-1:0] tile_zero,
+  output logic                   pass_start,
+  output logic                   pass_end,
+  output logic                   group_start,
+  output logic [            1:0] tile_take,
+  output logic [            1:0] tile_release,
 
   // Tile buffer reads
   output logic                   rd_en,
   output logic [  TILE_ID_W-1:0] rd_slot,
   output logic [      TAU_W-1:0] rd_tau,
-  output logic [       RX_W-1:0] rd_receiver,
+  output logic [     QUAD_W-1:0] rd_quad,
+  output logic [            1:0] rd_group,
   input  logic [TILE_WORD_W-1:0] rd_word    [RAILS],
 
   // Tables
@@ -46,37 +51,64 @@ module mrs_doppler_feed
   output mrs_dlane_t             fft_data
 );
 
-  localparam int unsigned LATENCY = 4;
+  localparam int unsigned DECODE_LAT = 2;
+  localparam int unsigned LATENCY = 4 + DECODE_LAT;
   localparam int unsigned PROD_W = SAMPLE_W + WINDOW_W + 1;
   localparam logic [TAU_W-1:0] TAU_LAST = TAU_W'(HALF_POINTS - 1);
-  localparam logic [PAIR_CH_W-1:0] CHANNEL_LAST = PAIR_CH_W'(PAIR_CH - 1);
+  localparam logic [XFORM_W-1:0] PAIR_LAST = XFORM_W'(PAIR_CH - 1);
+  localparam int unsigned GROUP_W = $clog2(GROUP_XFORMS);
+  localparam logic [GROUP_W-1:0] GROUP_LAST = GROUP_W'(GROUP_XFORMS - 1);
 
-  logic        [    TAU_W-1:0] tau;
-  logic                        active;
-  logic        [PAIR_CH_W-1:0] channel;
-  logic        [  BLOCK_W-1:0] block;
-  logic        [   PAIR_W-1:0] pair;
-  logic                        half;
-  logic                        last_pass;
-  logic                        finished;
-  logic                        window_end;
-  logic        [PAIR_CH_W-1:0] next_channel;
-  logic                        end_of_pass;
-  logic                        more_work;
-  logic                        tile_first;
-  logic                        can_run;
-  logic                        run_next;
-  logic        [    RAILS-1:0] zero;
-  logic        [    RAILS-1:0] zero_q;
-  logic                        half_q;
-  logic        [PAIR_CH_W-1:0] channel_q;
-  logic                        desc_due_q;
-  logic        [  LATENCY-1:0] valid_delay;
-  logic        [    TAU_W-1:0] tau_delay    [LATENCY];
-  mrs_cplx16_t                 sample_q     [  LANES] [RAILS];
-  logic        [ WINDOW_W-1:0] window_q     [  RAILS];
-  logic signed [   PROD_W-1:0] prod_i_q     [  LANES] [RAILS];
-  logic signed [   PROD_W-1:0] prod_q_q     [  LANES] [RAILS];
+  logic                           [       TAU_W-1:0] tau;
+  logic                                              active;
+  logic                           [     XFORM_W-1:0] channel;
+  logic                           [     BLOCK_W-1:0] block;
+  logic                           [      PAIR_W-1:0] pair;
+  logic                                              half;
+  logic                                              group_half;
+  logic                                              last_pass;
+  logic                                              finished;
+  logic                                              last_group;
+  logic                                              next_last_group;
+  logic                                              plan_last_group;
+  logic                                              plan_short;
+  logic                           [GROUP_SLOT_W-1:0] pass_last_slot;
+  logic                           [     XFORM_W-1:0] channel_last;
+  logic                                              window_end;
+  logic                                              xform_end;
+  logic                           [     XFORM_W-1:0] next_channel;
+  logic                                              end_of_pass;
+  logic                                              more_work;
+  logic                                              tile_first;
+  logic                           [             1:0] take_need;
+  logic                                              buffer_free;
+  logic                                              can_run;
+  logic                                              run_next;
+  logic                           [       RAILS-1:0] zero;
+  logic                           [       RAILS-1:0] zero_q;
+  logic                                              pick_q;
+  logic                                              half_q;
+  logic                           [     XFORM_W-1:0] channel_q;
+  logic                                              group_end_q;
+  logic                                              desc_due_q;
+  logic                           [     LATENCY-1:0] valid_delay;
+  logic                           [       TAU_W-1:0] tau_delay      [LATENCY];
+  mrs_cplx16_t                                       sample_a       [  LANES] [RAILS];
+  mrs_cplx16_t                                       sample_b       [  LANES] [RAILS];
+  mrs_cplx16_t                                       sample_q       [  LANES] [RAILS];
+  logic                           [    WINDOW_W-1:0] window_a       [  RAILS];
+  logic                           [    WINDOW_W-1:0] window_b       [  RAILS];
+  logic                           [    WINDOW_W-1:0] window_q       [  RAILS];
+  logic signed                    [      PROD_W-1:0] prod_i_q       [  LANES] [RAILS];
+  logic signed                    [      PROD_W-1:0] prod_q_q       [  LANES] [RAILS];
+  mrs_bfp_quad_t                                     quad           [  RAILS];
+  mrs_bfp_block_t                                    decode_block   [  RAILS];
+  logic                           [       RAILS-1:0] decode_ready;
+  logic                           [       RAILS-1:0] decode_valid;
+  logic                           [       RAILS-1:0] decode_format;
+  logic                           [       RAILS-1:0] decode_tag;
+  mrs_cplx16_t [N_RX-1:0]                            decode_sample  [  RAILS];
+  logic                                              unused_decode;
 
   mrs_doppler_pass_cnt u_pass (
     .clk     (clk),
@@ -91,8 +123,8 @@ module mrs_doppler_feed
     .finished(finished)
   );
 
-  assign last_pass = (pair == pairs - PAIR_W'(1))
-                   && (BLOCK_CNT_W'(block) == blocks - BLOCK_CNT_W'(1));
+  assign last_group = (pair == pairs - PAIR_W'(1));
+  assign last_pass  = last_group && (BLOCK_CNT_W'(block) == blocks - BLOCK_CNT_W'(1));
 
   // Free-running sample counter; every transform starts when it wraps, which keeps
   // the commutator phases of the FFT aligned across gaps between passes
@@ -104,29 +136,59 @@ module mrs_doppler_feed
     end
   end
 
+  // Transforms of a pass. A BFP pass runs only the slots of its group below N_tx,
+  // sixteen transforms each.
+  assign pass_last_slot = last_group ? last_slot : GROUP_SLOT_W'(BFP_GROUP_SLOTS - 1);
+  assign channel_last   = bfp ? {pass_last_slot, 4'hF} : PAIR_LAST;
+
   // Decide at every wrap of the counter whether the next transform runs. A tile is
-  // taken at its first transform and released after its sixteenth, and a pass takes
-  // an output half at its first transform.
-  assign window_end = (tau == TAU_LAST);
-  assign next_channel = active ? channel + 1'b1 : channel;
-  assign end_of_pass = window_end && active && (channel == CHANNEL_LAST);
-  assign more_work = end_of_pass ? !last_pass : !finished;
-  assign tile_first = (next_channel[RX_W-1:0] == '0);
-  assign can_run     = run && more_work && (!tile_first || tiles_ready)
-                     && ((next_channel != '0) || out_free);
+  // taken at its first transform and released after its last, and a pass (a group in
+  // the BFP format) takes an output buffer at its first transform.
+  assign window_end     = (tau == TAU_LAST);
+  assign xform_end      = window_end && active;
+  assign end_of_pass    = xform_end && (channel == channel_last);
+  assign next_channel   = end_of_pass ? '0 : (active ? channel + 1'b1 : channel);
+  assign more_work      = end_of_pass ? !last_pass : !finished;
+
+  // Find the pass of the next transform, which is the next one at the end of a pass.
+  // A BFP pass of one or two slots reads one tile, and takes the zero tile with it.
+  assign next_last_group = last_group ? (pairs == PAIR_W'(1)) : (pair + PAIR_W'(2) == pairs);
+  assign plan_last_group = end_of_pass ? next_last_group : last_group;
+  assign plan_short      = bfp && plan_last_group && !last_slot[1];
+
+  assign tile_first = bfp ? (next_channel[4:0] == '0) : (next_channel[RX_W-1:0] == '0);
+  assign take_need = (plan_short && (next_channel == '0)) ? 2'd2 : 2'd1;
+  assign buffer_free = bfp ? ((next_channel[GROUP_W-1:0] != '0) || stage_free)
+                           : ((next_channel != '0) || out_free);
+  assign can_run = run && more_work && buffer_free
+                 && (!tile_first || (tile_credit >= TILE_SLOT_W'(take_need)));
   assign run_next = window_end && can_run;
 
   assign pass_end = end_of_pass;
-  assign pass_start = run_next && (next_channel == '0);
-  assign tile_take = run_next && tile_first;
-  assign tile_release = window_end && active && (channel[RX_W-1:0] == RX_W'(N_RX - 1));
+  assign pass_start = run_next && !bfp && (next_channel == '0);
+  assign group_start = run_next && bfp && (next_channel[GROUP_W-1:0] == '0);
+  assign tile_take = (run_next && tile_first) ? take_need : 2'd0;
+
+  always_comb begin
+    tile_release = 2'd0;
+    if (bfp) begin
+      if (end_of_pass) begin
+        tile_release = pass_last_slot[1] ? 2'd1 : 2'd2;
+      end else if (xform_end && (channel == PAIR_LAST)) begin
+        // The first tile of a BFP pass holds as many transforms as a 16-bit pass
+        tile_release = 2'd1;
+      end
+    end else if (xform_end && (channel[RX_W-1:0] == RX_W'(N_RX - 1))) begin
+      tile_release = 2'd1;
+    end
+  end
 
   // Follow the reader's slot rotation
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       rd_slot <= '0;
-    end else if (tile_release) begin
-      rd_slot <= (rd_slot == TILE_ID_W'(TILE_SLOTS - 1)) ? '0 : rd_slot + 1'b1;
+    end else begin
+      rd_slot <= rd_slot + TILE_ID_W'(tile_release);
     end
   end
 
@@ -140,22 +202,35 @@ module mrs_doppler_feed
     end
   end
 
-  // Read loops tau and tau + 64 of the channel, with the window and phase step
-  assign rd_en       = active;
-  assign rd_tau      = tau;
-  assign rd_receiver = channel[RX_W-1:0];
-  assign window_en   = active;
-  assign window_tau  = tau;
-  assign step_en     = active && (tau == '0);
-  assign step_slot   = TX_W'({pair, channel[PAIR_CH_W-1]});
+  // Staging buffer of a BFP group, the eight transforms of a slot and bin: groups
+  // alternate
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear) begin
+      group_half <= 1'b0;
+    end else if (xform_end && (channel[GROUP_W-1:0] == GROUP_LAST)) begin
+      group_half <= !group_half;
+    end
+  end
+
+  // Read loops tau and tau + 64 of the channel, with the window and phase step. A BFP
+  // channel is a receiver pair of one bin: the word holds its four receivers.
+  assign rd_en      = active;
+  assign rd_tau     = tau;
+  assign rd_quad    = bfp ? channel[2:1] : channel[QUAD_W-1:0];
+  assign rd_group   = bfp ? channel[4:3] : channel[RX_W-1:QUAD_W];
+  assign window_en  = active;
+  assign window_tau = tau;
+  assign step_en    = active && (tau == '0);
+  assign step_slot  = bfp ? TX_W'({pair[1:0], channel[5:4]}) : TX_W'({pair, channel[4]});
 
   // Loops from N_l on and tiles marked zero give zero samples
-  assign zero[0]     = (8'(tau) >= n_loop) || tile_zero[rd_slot];
-  assign zero[1]     = (8'({1'b1, tau}) >= n_loop) || tile_zero[rd_slot];
+  assign zero[0]    = (8'(tau) >= n_loop) || tile_zero[rd_slot];
+  assign zero[1]    = (8'({1'b1, tau}) >= n_loop) || tile_zero[rd_slot];
 
   always_ff @(posedge clk) begin
     zero_q    <= zero;
-    half_q    <= half;
+    pick_q    <= channel[0];
+    half_q    <= bfp ? group_half : half;
     channel_q <= channel;
   end
 
@@ -167,24 +242,84 @@ module mrs_doppler_feed
     end
   end
 
+  // The descriptor's last flag ends a pass, or a group in the BFP format
+  assign group_end_q     = bfp ? (channel_q[GROUP_W-1:0] == GROUP_LAST) : (channel_q == PAIR_LAST);
   assign desc_push       = desc_due_q;
   assign desc.half       = half_q;
   assign desc.channel    = channel_q;
-  assign desc.last       = (channel_q == CHANNEL_LAST);
+  assign desc.last       = group_end_q;
   assign desc.phase_step = step;
 
-  // Select the bins and clear padding
+  // Select the bins and clear padding (16-bit format)
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int rail = 0; rail < RAILS; rail++) begin
         if (zero_q[rail] || !valid_delay[0]) begin
-          sample_q[lane][rail] <= '0;
+          sample_a[lane][rail] <= '0;
         end else begin
-          sample_q[lane][rail] <= mrs_cplx16_t'(rd_word[rail][lane*SAMPLE_W*2+:SAMPLE_W*2]);
+          sample_a[lane][rail] <= mrs_cplx16_t'(rd_word[rail][lane*SAMPLE_W*2+:SAMPLE_W*2]);
         end
       end
     end
-    window_q <= window;
+    sample_b <= sample_a;
+  end
+
+  // Decode the two receivers of a BFP channel. Their mantissas sit in lanes 0 and 1
+  // and the other lanes are zero, so synthesis keeps only two lanes of the decoder.
+  for (genvar rail = 0; rail < RAILS; rail++) begin : g_decode
+    assign quad[rail] = mrs_bfp_quad_t'(rd_word[rail]);
+
+    always_comb begin
+      decode_block[rail] = '0;
+      if (!zero_q[rail]) begin
+        decode_block[rail].exp  = quad[rail].exp;
+        decode_block[rail].frac = quad[rail].frac;
+        for (int lane = 0; lane < LANES; lane++) begin
+          decode_block[rail].mant[lane] = quad[rail].mant[{pick_q, 1'(lane)}];
+        end
+      end
+    end
+
+    mrs_bfp_dec #(
+      .TAG_W(1)
+    ) u_decode (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .in_valid        (valid_delay[0] && bfp),
+      .in_ready        (decode_ready[rail]),
+      .in_block        (decode_block[rail]),
+      .in_tag          (1'b0),
+      .out_valid       (decode_valid[rail]),
+      .out_ready       (1'b1),
+      .out_sample      (decode_sample[rail]),
+      .out_format_error(decode_format[rail]),
+      .out_tag         (decode_tag[rail])
+    );
+  end
+
+  // Ready, format flag and tag watched by the checker only; a stored tile has passed
+  // the format check on arrival
+  assign unused_decode = ^{decode_ready, decode_format, decode_tag};
+
+  // Take the decoded or the delayed samples
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int rail = 0; rail < RAILS; rail++) begin
+        if (!bfp) begin
+          sample_q[lane][rail] <= sample_b[lane][rail];
+        end else if (decode_valid[rail]) begin
+          sample_q[lane][rail] <= decode_sample[rail][lane];
+        end else begin
+          sample_q[lane][rail] <= '0;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    window_a <= window;
+    window_b <= window_a;
+    window_q <= window_b;
   end
 
   // Window multiply and round to four guard bits

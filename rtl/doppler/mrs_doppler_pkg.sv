@@ -13,6 +13,7 @@ package mrs_doppler_pkg;
   localparam int unsigned PAIR_SLOTS = 2;
   localparam int unsigned PAIR_CH = PAIR_SLOTS * N_RX;
   localparam int unsigned PAIR_CH_W = 5;
+  localparam int unsigned XFORM_W = 6;
   localparam int unsigned PAIR_W = 3;
   localparam int unsigned BLOCK_CNT_W = BLOCK_W + 1;
   localparam int unsigned TILE_SLOTS = 4;
@@ -45,6 +46,36 @@ package mrs_doppler_pkg;
   localparam int unsigned OUT_ADDR_W = $clog2(OUT_BANK_DEPTH);
   localparam int unsigned CELL_W = 1 + DOPPLER_W;
   localparam int unsigned DRAIN_W = CELL_W + 2;
+  localparam int unsigned QUAD_W = $clog2(TILE_QUADS);
+  localparam int unsigned QUAD_RX = N_RX / TILE_QUADS;
+
+  // Output macros: eight rows of eight banks, 256 words each. In the 16-bit format
+  // rows 4h to 4h + 3 form half h. In the BFP format rows 0 and 4 are the staging
+  // buffers and the other six rows hold two block regions each.
+  localparam int unsigned OUT_ROWS = 8;
+  localparam int unsigned OUT_ROW_W = $clog2(OUT_ROWS);
+  localparam int unsigned OUT_WORDS = 256;
+  localparam int unsigned OUT_WORD_W = $clog2(OUT_WORDS);
+
+  // BFP transform order: slot of the group, bin, receiver pair
+  localparam int unsigned GROUP_SLOT_W = 2;
+  localparam int unsigned GROUP_XFORMS = N_RX / LANES;
+  localparam int unsigned STAGE_BUFFERS = 2;
+  localparam int unsigned ENC_LANES = 8;
+  localparam int unsigned ENC_BEATS = N_RX / ENC_LANES;
+  localparam int unsigned STAGE_COUNT_W = DOPPLER_W + $clog2(ENC_BEATS);
+  localparam int unsigned REGIONS = 12;
+  localparam int unsigned REGION_W = 4;
+  localparam int unsigned REGION_STEP = 8;
+  localparam int unsigned BIN_CNT_W = 4;
+
+  // Tile buffer word of a BFP block: four receivers with the block's scale
+  typedef struct packed {
+    logic                     spare;
+    logic [BFP_FRAC_W-1:0]    frac;
+    logic [BFP_EXP_W-1:0]     exp;
+    mrs_bfp_mant_t [QUAD_RX-1:0]    mant;
+  } mrs_bfp_quad_t;
 
   // FFT data with its saturation history
   typedef struct packed {
@@ -65,7 +96,7 @@ package mrs_doppler_pkg;
   // Transform descriptor from the feed to the output side
   typedef struct packed {
     logic                 half;
-    logic [PAIR_CH_W-1:0] channel;
+    logic [XFORM_W-1:0]   channel;
     logic                 last;
     logic [PHASE_W-1:0]   phase_step;
   } mrs_xform_t;
@@ -89,6 +120,27 @@ package mrs_doppler_pkg;
       result.value   = DATA_W'(value);
     end
     return result;
+  endfunction
+
+  // Region of a group position, counted from the pass's base modulo REGIONS
+  function automatic logic [REGION_W-1:0] region_of(input logic [REGION_W-1:0] base,
+                                                    input logic [GROUP_SLOT_W:0] position);
+    logic [REGION_W:0] sum;
+    sum = (REGION_W + 1)'(base) + (REGION_W + 1)'(position);
+    if (sum >= (REGION_W + 1)'(REGIONS)) begin
+      sum = sum - (REGION_W + 1)'(REGIONS);
+    end
+    return REGION_W'(sum);
+  endfunction
+
+  // Region base of the pass after one with this base
+  function automatic logic [REGION_W-1:0] next_base(input logic [REGION_W-1:0] base);
+    logic [REGION_W:0] sum;
+    sum = (REGION_W + 1)'(base) + (REGION_W + 1)'(REGION_STEP);
+    if (sum >= (REGION_W + 1)'(REGIONS)) begin
+      sum = sum - (REGION_W + 1)'(REGIONS);
+    end
+    return REGION_W'(sum);
   endfunction
 
   // Bit-reversed six-bit index

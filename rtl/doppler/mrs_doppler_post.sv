@@ -23,7 +23,7 @@ module mrs_doppler_post
   // Output buffer writes
   output logic                        wr_valid,
   output logic                        wr_half,
-  output logic        [PAIR_CH_W-1:0] wr_channel,
+  output logic        [  XFORM_W-1:0] wr_channel,
   output logic        [    TAU_W-1:0] wr_tau,
   output mrs_cplx16_t                 wr_data   [LANES][RAILS],
 
@@ -46,7 +46,7 @@ module mrs_doppler_post
   logic                          early_start;
   mrs_xform_t                    desc_rot;
   logic                          write_half;
-  logic        [  PAIR_CH_W-1:0] write_channel;
+  logic        [    XFORM_W-1:0] write_channel;
   logic                          write_last;
   logic                          last_now;
   logic                          unused_desc;

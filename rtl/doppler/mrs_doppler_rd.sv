@@ -7,9 +7,10 @@ module mrs_doppler_rd
   input logic clk,
   input logic rst_n,
 
-  // Frame
+  // Frame; a pass takes a slot pair, or a group of two pairs in the BFP format
   input logic                   clear,
   input logic                   run,
+  input logic                   bfp,
   input logic                   slot,
   input logic [BLOCK_CNT_W-1:0] blocks,
   input logic [     PAIR_W-1:0] pairs,
@@ -32,7 +33,8 @@ module mrs_doppler_rd
   output logic [           1:0] wr_group,
   output logic [AXI_DATA_W-1:0] wr_data,
 
-  output logic read_error
+  output logic read_error,
+  output logic format_error
 );
 
   localparam int unsigned BEAT_W = $clog2(TILE_BEATS);
@@ -43,6 +45,13 @@ module mrs_doppler_rd
     logic [TILE_ID_W-1:0] slot;
     logic                 both;
   } expect_t;
+
+  typedef struct packed {
+    logic                 last;
+    logic [TILE_ID_W-1:0] slot;
+    logic                 both;
+    logic                 error;
+  } check_t;
 
   logic    [        BLOCK_W-1:0] block;
   logic    [         PAIR_W-1:0] pair;
@@ -68,6 +77,22 @@ module mrs_doppler_rd
   logic    [         BEAT_W-1:0] beat;
   logic                          beat_error;
   logic                          unused_expect;
+  mrs_bfp_block_t                beat_block;
+  mrs_bfp_quad_t [TILE_QUADS-1:0] beat_quads;
+  mrs_bfp_block_t                check_block;
+  check_t                        check_in;
+  logic                          check_ready;
+  logic                          check_valid;
+  logic                          check_format;
+  logic [$bits(check_t)-1:0]     check_bits;
+  check_t                        check_out;
+  mrs_cplx16_t [N_RX-1:0]        check_sample;
+  logic                          check_bad;
+  logic                          check_error_seen;
+  logic                          check_format_seen;
+  logic                          tile_done;
+  logic                          tile_both;
+  logic                          unused_check;
 
   mrs_doppler_pass_cnt u_pass (
     .clk     (clk),
@@ -173,16 +198,82 @@ module mrs_doppler_rd
     end
   end
 
-  // Write each beat one cycle later
+  // Check the scale of every BFP beat with the shared decoder. Only its format flag
+  // is used, so the mantissas are left out and synthesis drops the sample logic.
+  assign beat_block          = mrs_bfp_block_t'(tile_rd.data);
+  assign check_block         = '{mant: '0, reserved: '0, frac: beat_block.frac, exp: beat_block.exp};
+  assign check_in.last       = tile_rd.data_last;
+  assign check_in.slot       = expect_head.slot;
+  assign check_in.both       = expect_head.both;
+  assign check_in.error      = tile_rd.data_error;
+
+  mrs_bfp_dec #(
+    .TAG_W($bits(check_t))
+  ) u_check (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .in_valid        (tile_rd.data_valid && bfp),
+    .in_ready        (check_ready),
+    .in_block        (check_block),
+    .in_tag          (check_in),
+    .out_valid       (check_valid),
+    .out_ready       (1'b1),
+    .out_sample      (check_sample),
+    .out_format_error(check_format),
+    .out_tag         (check_bits)
+  );
+
+  assign check_out    = check_t'(check_bits);
+
+  // Ready and samples watched by the checker only
+  assign unused_check = check_ready ^ (^check_sample);
+
+  // A beat answered with an error is not checked for its format
+  assign check_bad    = check_valid && (check_out.error || check_format);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      wr_valid   <= 1'b0;
-      loaded     <= 2'd0;
-      read_error <= 1'b0;
+      check_error_seen  <= 1'b0;
+      check_format_seen <= 1'b0;
+    end else if (check_valid) begin
+      check_error_seen  <= !check_out.last && (check_error_seen || check_bad);
+      check_format_seen <= !check_out.last
+                         && (check_format_seen || (check_format && !check_out.error));
+    end
+  end
+
+  // A tile is loaded after its last beat, or in the BFP format after that beat's check
+  assign tile_done = bfp ? (check_valid && check_out.last) : expect_pop;
+  assign tile_both = bfp ? check_out.both : expect_head.both;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid     <= 1'b0;
+      loaded       <= 2'd0;
+      read_error   <= 1'b0;
+      format_error <= 1'b0;
     end else begin
-      wr_valid   <= tile_rd.data_valid;
-      loaded     <= !expect_pop ? 2'd0 : (expect_head.both ? 2'd2 : 2'd1);
-      read_error <= expect_pop && (beat_error || tile_rd.data_error);
+      wr_valid <= tile_rd.data_valid;
+      loaded   <= !tile_done ? 2'd0 : (tile_both ? 2'd2 : 2'd1);
+      if (bfp) begin
+        read_error   <= tile_done && (check_error_seen || check_bad);
+        format_error <= tile_done
+                      && (check_format_seen || (check_format && !check_out.error));
+      end else begin
+        read_error   <= expect_pop && (beat_error || tile_rd.data_error);
+        format_error <= 1'b0;
+      end
+    end
+  end
+
+  // Write each beat one cycle later; a BFP block is split into four words of four
+  // receivers, each with the block's scale
+  always_comb begin
+    for (int quad = 0; quad < TILE_QUADS; quad++) begin
+      beat_quads[quad].spare = 1'b0;
+      beat_quads[quad].frac  = beat_block.frac;
+      beat_quads[quad].exp   = beat_block.exp;
+      beat_quads[quad].mant  = beat_block.mant[quad*QUAD_RX+:QUAD_RX];
     end
   end
 
@@ -190,10 +281,10 @@ module mrs_doppler_rd
     wr_slot  <= expect_head.slot;
     wr_loop  <= beat[BEAT_W-1:2];
     wr_group <= beat[1:0];
-    wr_data  <= tile_rd.data;
+    wr_data  <= bfp ? AXI_DATA_W'(beat_quads) : tile_rd.data;
   end
 
-  // Tiles used as zero: a read error or the missing slot of an odd count
+  // Tiles used as zero: a read error, a format error or the missing slot of an odd count
   always_ff @(posedge clk) begin
     if (!rst_n || clear) begin
       tile_zero <= '0;
@@ -204,8 +295,11 @@ module mrs_doppler_rd
           tile_zero[upper_slot] <= 1'b1;
         end
       end
-      if (tile_rd.data_valid && tile_rd.data_error) begin
+      if (!bfp && tile_rd.data_valid && tile_rd.data_error) begin
         tile_zero[expect_head.slot] <= 1'b1;
+      end
+      if (check_bad) begin
+        tile_zero[check_out.slot] <= 1'b1;
       end
     end
   end

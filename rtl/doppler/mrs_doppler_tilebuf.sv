@@ -13,20 +13,21 @@ module mrs_doppler_tilebuf
   input logic [           1:0] wr_group,
   input logic [AXI_DATA_W-1:0] wr_data,
 
-  // Loops tau and tau + 64 of one receiver, both bins
+  // Loops tau and tau + 64 of one word: a receiver with both bins in the 16-bit
+  // format, four receivers of a block in the BFP format
   input  logic                   rd_en,
   input  logic [  TILE_ID_W-1:0] rd_slot,
   input  logic [      TAU_W-1:0] rd_tau,
-  input  logic [       RX_W-1:0] rd_receiver,
-  output logic [TILE_WORD_W-1:0] rd_word    [RAILS]
+  input  logic [     QUAD_W-1:0] rd_quad,
+  input  logic [            1:0] rd_group,
+  output logic [TILE_WORD_W-1:0] rd_word [RAILS]
 );
 
-  localparam int unsigned QUAD_W = $clog2(TILE_QUADS);
   logic [     QUAD_W-1:0] rd_quad_q;
   logic [  TILE_ID_W-1:0] rd_slot_q;
   logic [TILE_WORD_W-1:0] bank_rdata[TILE_SLOTS][RAILS][TILE_QUADS];
 
-  // Bank by tile slot, loop MSB and receiver bits 1:0; a beat fills one word in each
+  // Bank by tile slot, loop MSB and word of the beat; a beat fills one word in each
   // of four banks and a read takes one word from each of two
   for (genvar slot = 0; slot < TILE_SLOTS; slot++) begin : g_slot
     for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
@@ -36,14 +37,13 @@ module mrs_doppler_tilebuf
         logic [TILE_ADDR_W-1:0] addr;
 
         assign write = wr_valid && (wr_slot == TILE_ID_W'(slot)) && (wr_loop[LOOP_W-1] == 1'(rail));
-        assign read  = rd_en && (rd_slot == TILE_ID_W'(slot))
-                     && (rd_receiver[QUAD_W-1:0] == QUAD_W'(quad));
+        assign read  = rd_en && (rd_slot == TILE_ID_W'(slot)) && (rd_quad == QUAD_W'(quad));
 
         always_comb begin
           if (write) begin
             addr = {wr_loop[LOOP_W-2:0], wr_group};
           end else begin
-            addr = {rd_tau, rd_receiver[RX_W-1:QUAD_W]};
+            addr = {rd_tau, rd_group};
           end
         end
 
@@ -64,7 +64,7 @@ module mrs_doppler_tilebuf
 
   always_ff @(posedge clk) begin
     if (rd_en) begin
-      rd_quad_q <= rd_receiver[QUAD_W-1:0];
+      rd_quad_q <= rd_quad;
       rd_slot_q <= rd_slot;
     end
   end

@@ -14,6 +14,7 @@ module mrs_tb_mem
   typedef struct {
     int         block;
     int         tx;
+    int         beats;
     logic [3:0] tag;
     longint     ready_at;
   } tile_req_t;
@@ -37,6 +38,10 @@ module mrs_tb_mem
   int                         rc_rsp_lat_min = 40;
   int                         rc_rsp_lat_max = 40;
   bit                         shared_bw = 1'b0;
+
+  // Cube format and chirp count of each slot's frame; a BFP tile is 4 N_l beats
+  bit                         slot_bfp                [2] = '{1'b0, 1'b0};
+  int                         slot_loops              [2] = '{N_LOOP_MAX, N_LOOP_MAX};
 
   int                         errors = 0;
   longint                     cycle = 0;
@@ -81,6 +86,10 @@ module mrs_tb_mem
   task automatic fail_unit(int range, int doppler, int group);
     write_error[cell_key(range, doppler, group)] = 1'b1;
   endtask
+
+  function automatic int tile_beats(logic slot);
+    return slot_bfp[slot] ? 4 * slot_loops[slot] : TILE_BEATS;
+  endfunction
 
   task automatic clear_errors();
     tile_error.delete();
@@ -157,6 +166,7 @@ module mrs_tb_mem
         tile_req_t request;
         request.block = int'(tile_rd.req.block);
         request.tx = int'(tile_rd.req.tx);
+        request.beats = tile_beats(tile_rd.req.slot);
         request.tag = tile_rd.req.tag;
         request.ready_at = cycle + longint'(rand_range(lat_min, lat_max));
         tile_queue.push_back(request);
@@ -183,9 +193,9 @@ module mrs_tb_mem
         tile_rd.data_valid <= 1'b1;
         tile_rd.data <= tiles[key];
         tile_rd.data_error <= tile_error.exists(key);
-        tile_rd.data_last <= (tile_beat == TILE_BEATS - 1);
+        tile_rd.data_last <= (tile_beat == tile_queue[0].beats - 1);
         tile_rd.data_tag <= tile_queue[0].tag;
-        if (tile_beat == TILE_BEATS - 1) begin
+        if (tile_beat == tile_queue[0].beats - 1) begin
           tile_beat <= 0;
           void'(tile_queue.pop_front());
         end else begin

@@ -54,6 +54,7 @@ module tb_doppler;
   // Current frame
   int     frame_index;
   logic   frame_slot;
+  bit     frame_bfp;
   int     frame_n_tx;
   int     frame_n_range;
   bit     frame_aborted;
@@ -85,7 +86,9 @@ module tb_doppler;
       if (!frame_active || frame_aborted) fail("tile request outside a running frame");
       if (tile_rd.req.slot !== frame_slot) fail("tile request for the wrong slot");
       if (int'(tile_rd.req.block) >= frame_n_range / 2) fail("tile request beyond N_r");
-      if (int'(tile_rd.req.tx) >= frame_n_tx) fail("tile request beyond N_tx");
+      if (int'(tile_rd.req.tx) >= (frame_bfp ? (frame_n_tx + 1) / 2 : frame_n_tx)) begin
+        fail("tile request beyond N_tx");
+      end
       tiles_requested++;
     end
   end
@@ -96,7 +99,9 @@ module tb_doppler;
       if (!frame_active || frame_aborted) fail("cube write outside a running frame");
       if (dc_wr.req.slot !== frame_slot) fail("cube write for the wrong slot");
       if (int'(dc_wr.req.range) >= frame_n_range) fail("cube write beyond N_r");
-      if (int'(dc_wr.req.group) >= (frame_n_tx + 1) / 2) fail("cube write beyond the last group");
+      if (int'(dc_wr.req.group) >= (frame_bfp ? (frame_n_tx + 3) / 4 : (frame_n_tx + 1) / 2)) begin
+        fail("cube write beyond the last group");
+      end
     end
   end
 
@@ -144,6 +149,10 @@ module tb_doppler;
         if (evt.dc_write_error_slot !== frame_slot) fail("write error event with the wrong slot");
         $fdisplay(out_fd, "EV %0d DWE", frame_index);
       end
+      if (evt.tile_format_error) begin
+        if (evt.tile_format_error_slot !== frame_slot) fail("format error event with the wrong slot");
+        $fdisplay(out_fd, "EV %0d TFE", frame_index);
+      end
       if (stage.done && !frame_active) fail("done without a frame");
       if (stage.done && (u_mem.writes_pending() != 0)) begin
         fail("done before every cube write was answered");
@@ -175,8 +184,10 @@ module tb_doppler;
     $fclose(fd);
   endtask
 
-  // Frame settings of a slot, with the other fields scrambled
-  task automatic set_context(logic slot, int n_tx, int n_loop, int n_range, int shift, int set);
+  // Frame settings of a slot, with the other fields scrambled; a format below zero is
+  // scrambled too
+  task automatic set_context(logic slot, int bfp, int n_tx, int n_loop, int n_range, int shift,
+                             int set);
     mrs_cfg_t settings;
     logic [319:0] noise;
     noise = {
@@ -192,6 +203,7 @@ module tb_doppler;
       $urandom()
     };
     settings = mrs_cfg_t'(noise[$bits(mrs_cfg_t)-1:0]);
+    if (bfp >= 0) settings.cube_bfp = (bfp != 0);
     settings.n_tx = 4'(n_tx);
     settings.n_loop = 8'(n_loop);
     settings.n_range = 9'(n_range);
@@ -219,6 +231,7 @@ module tb_doppler;
     string kind;
     int slot;
     int aborted;
+    int bfp;
     int n_tx;
     int n_loop;
     int n_range;
@@ -249,9 +262,10 @@ module tb_doppler;
       end else if (kind == "F") begin
         void'($fscanf(
             fd,
-            "%d %d %d %d %d %d %d %d %s",
+            "%d %d %d %d %d %d %d %d %d %s",
             slot,
             aborted,
+            bfp,
             n_tx,
             n_loop,
             n_range,
@@ -261,10 +275,13 @@ module tb_doppler;
             rc_file
         ));
         if (rc_file != "-") u_mem.load({dir, "/", rc_file});
-        set_context(1'(slot), n_tx, n_loop, n_range, shift, set);
-        set_context(1'(!slot), rand_range(1, 12), rand_range(1, 128), 2 * rand_range(1, 128),
+        set_context(1'(slot), bfp, n_tx, n_loop, n_range, shift, set);
+        set_context(1'(!slot), -1, rand_range(1, 12), rand_range(1, 128), 2 * rand_range(1, 128),
                     rand_range(0, 127), rand_range(0, 1));
+        u_mem.slot_bfp[slot] = (bfp != 0);
+        u_mem.slot_loops[slot] = n_loop;
         frame_slot = 1'(slot);
+        frame_bfp = (bfp != 0);
         frame_n_tx = n_tx;
         frame_n_range = n_range;
         frame_aborted = (aborted != 0);
@@ -275,8 +292,9 @@ module tb_doppler;
         busy_cycles = 0;
         repeat (rand_range(1, 20)) @(negedge clk);
         $display(
-            "tb_doppler: frame %0d slot %0d n_tx %0d n_loop %0d n_range %0d shift %02h set %0d%s",
-            frame_index, slot, n_tx, n_loop, n_range, shift, set, aborted != 0 ? " aborted" : "");
+            "tb_doppler: frame %0d slot %0d %s n_tx %0d n_loop %0d n_range %0d shift %02h set %0d%s",
+            frame_index, slot, bfp != 0 ? "BFP" : "16-bit", n_tx, n_loop, n_range, shift, set,
+            aborted != 0 ? " aborted" : "");
         frame_active = 1'b1;
         stage.start = 1'b1;
         stage.frame = FRAME_W'(frame_index);
@@ -288,7 +306,7 @@ module tb_doppler;
         stage.aborted = $urandom_range(1);
         stage.slot = $urandom_range(1);
         // Scramble the settings in use once the frame has taken it
-        set_context(1'(slot), rand_range(1, 12), rand_range(1, 128), 2 * rand_range(1, 128),
+        set_context(1'(slot), -1, rand_range(1, 12), rand_range(1, 128), 2 * rand_range(1, 128),
                     rand_range(0, 127), rand_range(0, 1));
         if (reset_at > 0) begin
           repeat (reset_at) @(negedge clk);
@@ -334,6 +352,7 @@ module tb_doppler;
     frame_active = 1'b0;
     frame_aborted = 1'b0;
     frame_slot = 1'b0;
+    frame_bfp = 1'b0;
     frame_n_tx = 0;
     frame_n_range = 0;
     frame_index = 0;

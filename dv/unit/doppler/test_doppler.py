@@ -11,6 +11,7 @@ import time
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import bfp_ref  # noqa: E402
 import doppler_model as model  # noqa: E402
 
 N_TX_MAX = 12
@@ -76,6 +77,39 @@ def write_cube(path, cube):
             handle.write("".join(f"{int(word):08x}" for word in row[::-1]) + "\n")
 
 
+def bfp_blocks(codec, rng, blocks, spec):
+    """Range cube of a BFP frame as block words (blocks, 12 slots, 128 loops, 2 bins, 8):
+    16-bit samples through the reference encoder, or random blocks."""
+    if spec["kind"] == "blocks":
+        return bfp_ref.random_blocks(rng, (blocks, N_TX_MAX, 128, 2))
+    samples = make_cube(rng, blocks, spec["kind"], spec["amplitude"])
+    words = codec.encode(samples.transpose(0, 1, 2, 4, 3, 5))
+    # Reserved bits are ignored on read: set some
+    mask = rng.random(words.shape[:-1]) < 0.25
+    reserved = rng.integers(0, 1 << 25, words.shape[:-1]).astype(np.uint32) << np.uint32(7)
+    words[..., 0] = np.where(mask, words[..., 0] | reserved, words[..., 0])
+    return words
+
+
+def write_bfp_cube(path, words, bad_blocks):
+    """One block per line in tile order: tile (block, pair p), loop l, beat j of slot
+    2p + (j >> 1) and bin j & 1; bad_blocks maps (block, pair, beat) to an exponent."""
+    blocks = words.shape[0]
+    zero = "0" * 64
+    with open(path, "w", encoding="ascii") as handle:
+        for block in range(blocks):
+            for pair in range(N_TX_MAX):
+                for beat in range(TILE_BEATS):
+                    if pair >= N_TX_MAX // 2:
+                        handle.write(zero + "\n")
+                        continue
+                    loop, j = divmod(beat, 4)
+                    block_words = words[block, 2 * pair + (j >> 1), loop, j & 1]
+                    if (block, pair, beat) in bad_blocks:
+                        block_words = bfp_ref.set_exponent(block_words, bad_blocks[(block, pair, beat)])
+                    handle.write(bfp_ref.to_hex(block_words) + "\n")
+
+
 def parse_unit(hex_beats):
     samples = np.zeros((32, 2), dtype=np.int64)
     for beat, text in enumerate(hex_beats):
@@ -104,13 +138,14 @@ def parse_output(path):
                 continue
             if fields[0] == "END":
                 continue
-            frame = frames.setdefault(int(fields[1]), {"units": {}, "nci": {}, "events": {},
+            frame = frames.setdefault(int(fields[1]), {"units": {}, "raw": {}, "nci": {}, "events": {},
                                                        "dup_units": 0, "dup_nci": 0})
             if fields[0] == "DC":
                 key = (int(fields[2]), int(fields[3]), int(fields[4]))
                 if key in frame["units"]:
                     frame["dup_units"] += 1
                 frame["units"][key] = parse_unit(fields[5:9])
+                frame["raw"][key] = fields[5:9]
             elif fields[0] == "NCI":
                 address = int(fields[2])
                 if address in frame["nci"]:
@@ -192,7 +227,73 @@ def check_double(spec, cube, rc, windows, steps, got_units, stats):
     return worst <= 1.0
 
 
-def check_frame(index, spec, got, rc, windows, steps):
+def check_bfp_frame(spec, got, words, windows, steps, codec):
+    """BFP frame: tiles decoded by the reference decoder, the 16-bit Doppler model, and
+    cube blocks from the reference encoder."""
+    problems = []
+    n_tx, n_loop, n_range = spec["n_tx"], spec["n_loop"], spec["n_range"]
+    blocks = n_range // 2
+    pairs = (n_tx + 1) // 2
+    groups = (n_tx + 3) // 4
+    tiles = blocks * pairs
+    if not spec.get("check", True):
+        units = len(got["units"])
+        if units != n_range * 128 * groups or got["done"][1] != tiles:
+            return [f"{units} units and {got['done'][1]} tiles written"], {}
+        return [], {}
+    samples, _ = codec.decode(words[:, :2 * pairs])
+    rc = np.zeros((blocks, N_TX_MAX, 128, 16, 2, 2), dtype=np.int64)
+    rc[:, :2 * pairs] = samples.transpose(0, 1, 2, 4, 3, 5)
+    format_tiles = {(b, p) for b, p, beat, _ in spec["format_beats"]
+                    if (b, p, beat) not in spec["error_beat_set"]}
+    zero_tiles = set(spec["error_tiles"]) | format_tiles
+    zero_slots = {(b, 2 * p + s) for b, p in zero_tiles for s in range(2)}
+    cube, nci, events = model.frame(rc, n_tx, n_loop, n_range, spec["shift"], windows[spec["set"]],
+                                    steps[spec["set"]], zero_slots)
+    outputs = cube[:, :, :16 * n_tx].reshape(n_range, 128, n_tx, 16, 2)
+    expected_blocks = codec.encode(outputs)
+    expected_units = {(r, d, q) for r in range(n_range) for d in range(128) for q in range(groups)}
+    if set(got["raw"]) != expected_units:
+        problems.append(f"unit set differs: {len(set(got['raw']) - expected_units)} extra, "
+                        f"{len(expected_units - set(got['raw']))} missing")
+    if got["dup_units"]:
+        problems.append(f"{got['dup_units']} units written twice")
+    mismatches = 0
+    zero_block = np.zeros(bfp_ref.BLOCK_WORDS, dtype=np.uint32)
+    for (r, d, q), beats in got["raw"].items():
+        if (r, d, q) not in expected_units:
+            continue
+        for j, text in enumerate(beats):
+            t = 4 * q + j
+            expected = expected_blocks[r, d, t] if t < n_tx else zero_block
+            block = bfp_ref.from_hex(text)
+            if not np.array_equal(block, expected):
+                if mismatches < 3:
+                    problems.append(f"unit r={r} d={d} q={q} slot {t}: got {bfp_ref.to_hex(block)} "
+                                    f"expected {bfp_ref.to_hex(expected)}")
+                mismatches += 1
+    if mismatches:
+        problems.append(f"{mismatches} blocks differ from the model")
+    if got["nci"] != nci:
+        wrong = [a for a in nci if got["nci"].get(a) != nci[a]]
+        extra = [a for a in got["nci"] if a not in nci]
+        problems.append(f"map differs at {len(wrong)} entries, {len(extra)} extra"
+                        + (f", first {wrong[0]}: got {got['nci'].get(wrong[0])} expected {nci[wrong[0]]}"
+                           if wrong else ""))
+    if got["dup_nci"]:
+        problems.append(f"{got['dup_nci']} map entries written twice")
+    expected_events = {"OVF": events, "TRE": len(zero_tiles), "TFE": len(format_tiles),
+                       "DWE": len(set(spec["error_cells"]))}
+    for kind, count in expected_events.items():
+        if got["events"].get(kind, 0) != count:
+            problems.append(f"{kind} events: got {got['events'].get(kind, 0)} expected {count}")
+    if got["done"][1] != tiles:
+        problems.append(f"read {got['done'][1]} tiles, expected {tiles}")
+    return problems, {"events": events, "blocks": len(got["raw"]) * 4,
+                      "tile_errors": (len(zero_tiles), len(format_tiles))}
+
+
+def check_frame(index, spec, got, rc, windows, steps, codec=None):
     problems = []
     if "done" not in got:
         return ["no done"], {}
@@ -200,6 +301,8 @@ def check_frame(index, spec, got, rc, windows, steps):
         if got["units"] or got["nci"]:
             problems.append("aborted frame wrote memory or the map")
         return problems, {}
+    if spec["bfp"]:
+        return check_bfp_frame(spec, got, rc, windows, steps, codec)
     n_tx, n_loop, n_range = spec["n_tx"], spec["n_loop"], spec["n_range"]
     groups = (n_tx + 1) // 2
     tiles = (n_range // 2) * n_tx
@@ -272,20 +375,43 @@ def build_frames(rng, scenario):
     if "sweep" in scenario:
         entries += sweep_frames(scenario["sweep"])
     for entry in entries:
-        spec = {"aborted": False, "reset_at": 0, "shift": 0x7F, "set": 0, "kind": "noise",
-                "amplitude": 8000, "tile_errors": 0, "write_errors": 0}
+        spec = {"aborted": False, "bfp": False, "reset_at": 0, "shift": 0x7F, "set": 0, "kind": "noise",
+                "amplitude": 8000, "tile_errors": 0, "write_errors": 0, "format_errors": 0,
+                "format_on_error": False}
         spec.update(entry)
         blocks = spec["n_range"] // 2
         spec["error_tiles"] = []
         spec["error_beats"] = []
-        if spec["tile_errors"]:
+        spec["format_beats"] = []
+        if spec["bfp"]:
+            # A BFP tile is a slot pair of 4 N_l beats. A format error on a beat that
+            # is also answered with an error is not one.
+            pairs = (spec["n_tx"] + 1) // 2
+            beats = 4 * spec["n_loop"]
+            for kind, count in (("error", spec["tile_errors"]), ("format", spec["format_errors"])):
+                if not count:
+                    continue
+                choices = rng.choice(blocks * pairs, size=count, replace=False)
+                for choice in choices:
+                    block, pair = divmod(int(choice), pairs)
+                    beat = int(rng.integers(0, beats))
+                    if kind == "error":
+                        spec["error_tiles"].append((block, pair))
+                        spec["error_beats"].append((block, pair, beat))
+                    else:
+                        spec["format_beats"].append((block, pair, beat, int(rng.integers(10, 16))))
+            if spec["format_on_error"] and spec["error_beats"]:
+                block, pair, beat = spec["error_beats"][0]
+                spec["format_beats"].append((block, pair, beat, 15))
+            spec["error_beat_set"] = set(spec["error_beats"])
+        elif spec["tile_errors"]:
             choices = rng.choice(blocks * spec["n_tx"], size=spec["tile_errors"], replace=False)
             for choice in choices:
                 block, tx = divmod(int(choice), spec["n_tx"])
                 spec["error_tiles"].append((block, tx))
                 spec["error_beats"].append((block, tx, int(rng.integers(0, TILE_BEATS))))
         spec["error_cells"] = []
-        groups = (spec["n_tx"] + 1) // 2
+        groups = (spec["n_tx"] + (3 if spec["bfp"] else 1)) // (4 if spec["bfp"] else 2)
         for _ in range(spec["write_errors"]):
             spec["error_cells"].append((int(rng.integers(0, spec["n_range"])), int(rng.integers(0, 128)),
                                         int(rng.integers(0, groups))))
@@ -302,18 +428,26 @@ def run_scenario(args, scenario, seed):
     write_tables(os.path.join(work, "tables.txt"), windows, steps)
     specs = build_frames(rng, scenario)
     cubes = []
+    if args.codec is None and any(spec["bfp"] and (spec.get("check", True) or spec["kind"] != "blocks")
+                                  for spec in specs):
+        args.codec = bfp_ref.Codec(args.model)
     with open(os.path.join(work, "frames.txt"), "w", encoding="ascii") as handle:
         for index, spec in enumerate(specs):
             blocks = spec["n_range"] // 2
-            cube = make_cube(rng, blocks, spec["kind"], spec["amplitude"])
-            cubes.append(cube)
             rc_name = f"rc{index}.hex"
-            write_cube(os.path.join(work, rc_name), cube)
+            if spec["bfp"]:
+                cube = bfp_blocks(args.codec, rng, blocks, spec)
+                bad = {(b, p, beat): exponent for b, p, beat, exponent in spec["format_beats"]}
+                write_bfp_cube(os.path.join(work, rc_name), cube, bad)
+            else:
+                cube = make_cube(rng, blocks, spec["kind"], spec["amplitude"])
+                write_cube(os.path.join(work, rc_name), cube)
+            cubes.append(cube)
             for block, tx, beat in spec["error_beats"]:
                 handle.write(f"TE {block} {tx} {beat}\n")
             for r, d, g in spec["error_cells"]:
                 handle.write(f"WE {r} {d} {g}\n")
-            handle.write(f"F {spec['slot']} {int(spec['aborted'])} {spec['n_tx']} {spec['n_loop']} "
+            handle.write(f"F {spec['slot']} {int(spec['aborted'])} {int(spec['bfp'])} {spec['n_tx']} {spec['n_loop']} "
                          f"{spec['n_range']} {spec['shift']} {spec['set']} {spec['reset_at']} {rc_name}\n")
     knobs = [f"+{key}={value}" for key, value in scenario.get("knobs", {}).items()]
     command = [args.sim, f"+dir={work}"] + knobs + args.run_args.split()
@@ -337,11 +471,12 @@ def run_scenario(args, scenario, seed):
     rates = []
     for index, spec in enumerate(specs):
         got = frames.get(index, {"units": {}, "nci": {}, "events": {}, "dup_units": 0, "dup_nci": 0})
-        label = f"scenario {name} frame {index} (n_tx {spec['n_tx']}, n_loop {spec['n_loop']}, n_range {spec['n_range']})"
+        label = (f"scenario {name} frame {index} ({'BFP, ' if spec['bfp'] else ''}n_tx {spec['n_tx']}, "
+                 f"n_loop {spec['n_loop']}, n_range {spec['n_range']})")
         if spec["reset_at"]:
             print(f"test_doppler: {label}: reset mid-frame, not checked")
             continue
-        problems, stats = check_frame(index, spec, got, cubes[index], windows, steps)
+        problems, stats = check_frame(index, spec, got, cubes[index], windows, steps, args.codec)
         if not spec["aborted"]:
             args.checked.add((spec["n_tx"], spec["n_loop"]))
         if problems:
@@ -355,6 +490,11 @@ def run_scenario(args, scenario, seed):
                           f"({stats['worst_vs_bound']:.2f} of bound)")
             elif stats.get("events"):
                 detail = f", {stats['events']} saturated transforms"
+            if "blocks" in stats:
+                detail += f", {stats['blocks']} blocks bit-exact"
+                if stats["tile_errors"][0]:
+                    detail += (f", {stats['tile_errors'][0]} tile read errors of which "
+                               f"{stats['tile_errors'][1]} format errors")
             print(f"test_doppler: {label}: pass{detail}")
         if "done" in got and not spec["aborted"]:
             tiles = (spec["n_range"] // 2) * spec["n_tx"]
@@ -375,7 +515,12 @@ def main():
     parser.add_argument("--bus", choices=["shared", "split"], default="shared",
                         help="rate memory model: one beat per cycle for reads and writes "
                              "together, or one of each")
+    parser.add_argument("--format", choices=["16", "bfp"], default="16",
+                        help="cube format of the rate frames")
+    parser.add_argument("--model", default="build/top/libmrs_model.so",
+                        help="reference model with the BFP encoder and decoder")
     args = parser.parse_args()
+    args.codec = None
     args.sim = os.path.abspath(args.sim)
     args.work = os.path.abspath(args.work)
     os.makedirs(args.work, exist_ok=True)
@@ -386,13 +531,14 @@ def main():
         if args.bus == "split":
             knobs.update({"tile_gap": 0, "dc_data_ready": 100})
         sizes = [args.rate_range] + ([args.rate_range // 4 * 2] if args.rate_range >= 4 else [])
+        bfp = args.format == "bfp"
         scenarios = [{
-            "name": f"rate_{args.bus}",
+            "name": f"rate_{args.bus}" + ("_bfp" if bfp else ""),
             "shared_bw": args.bus == "shared",
             "knobs": knobs,
-            "frames": [{"slot": 0, "n_tx": 12, "n_loop": 128, "n_range": n_range,
-                        "shift": 0x7F, "set": 0, "kind": "tone", "amplitude": 12000,
-                        "check": False} for n_range in sizes],
+            "frames": [{"slot": 0, "bfp": bfp, "n_tx": 12, "n_loop": 128, "n_range": n_range,
+                        "shift": 0x7F, "set": 0, "kind": "blocks" if bfp else "tone",
+                        "amplitude": 12000, "check": False} for n_range in sizes],
         }]
     else:
         with open(args.cases, encoding="ascii") as handle:
@@ -406,7 +552,16 @@ def main():
         scenario_failed, rates = run_scenario(args, scenario, args.seed * 1000 + number)
         failed |= scenario_failed
         passed += 0 if scenario_failed else 1
-        if args.rate:
+        if args.rate and args.format == "bfp":
+            # A BFP tile holds two slots, so count in 16-bit tiles of 4,096 samples
+            for cycles, units in rates:
+                print(f"test_doppler: {args.bus} bus, BFP: {units * 4096} samples in {cycles} cycles, "
+                      f"{cycles / units:.1f} cycles per 4,096 samples (target 1024)")
+            if len(rates) == 2 and rates[0][1] != rates[1][1]:
+                added = (rates[0][0] - rates[1][0]) / (rates[0][1] - rates[1][1])
+                print(f"test_doppler: {args.bus} bus, BFP: {added:.1f} cycles per 4,096 samples "
+                      f"without the first load and the last drain")
+        elif args.rate:
             for cycles, tiles in rates:
                 print(f"test_doppler: {args.bus} bus: {tiles} tiles in {cycles} cycles, "
                       f"{cycles / tiles:.1f} cycles per tile (target 1024)")
