@@ -186,7 +186,8 @@ the frame, however many values were clamped. A transform of the missing slot
 
 A tile read with at least one beat answered with an error is one
 ``tile_read_error`` event, and a Doppler-cube unit whose write is answered with
-an error is one ``dc_write_error`` event.
+an error is one ``dc_write_error`` event. The BFP format adds format errors,
+which are described with that format below.
 
 Odd slot counts
 ~~~~~~~~~~~~~~~
@@ -258,6 +259,9 @@ You can measure both with ``make doppler-rate``.
 BFP format
 ~~~~~~~~~~
 
+The format is taken from ``CUBE_FORMAT.BFP`` in the context of the frame when
+the stage starts, so frames of the two formats can follow each other.
+
 In the BFP format a pass takes range block ``b`` and the slot group ``q``,
 that is the tiles of pairs ``2q`` and ``2q + 1``. Each block of a tile is
 decoded as given in the block floating point section into the 16-bit samples
@@ -272,3 +276,66 @@ are written as one unit, with zero blocks for slots at or past ``N_tx``. A
 tile read error or a format error in a tile makes every sample of that tile
 zero (both of its slots).
 
+The tile buffer holds the blocks as they arrive. A BFP tile of 4 ``N_l`` beats
+fills a tile slot as a 16-bit tile of 512 beats does, and a pass takes two
+slots in both formats.
+
+A pass runs its transforms slot by slot, and within a slot bin by bin. The two
+lanes of the FFT carry receivers ``2m`` and ``2m + 1`` of one bin, so the
+eight transforms of a slot and bin take 512 cycles and give all 16 receivers
+of its 128 cells. These 16-bit outputs wait in a staging buffer of 16 receivers
+by 128 Doppler bins until the encoder has taken them. The encoder takes eight
+receivers per cycle and empties a staging buffer in 256 cycles, and two
+staging buffers alternate. The NCI power is summed from the samples as the
+encoder takes them.
+
+The encoded blocks wait in one of 12 regions of 128 blocks (a slot and bin of
+a pass each) until the last slot of the group has been encoded for that bin.
+The stage then writes the 128 units of the bin, Doppler bin by Doppler bin, and
+frees the regions. With 12 regions the writes of a pass can lag its transforms
+by about two slots before the encoder has to wait, which lets the writes share
+one beat per cycle with the tile reads. The staging buffers and the regions
+use the macros that hold the output halves in the 16-bit format:
+
+.. list-table:: Storage
+   :header-rows: 1
+
+   * - Buffer
+     - 16-bit format
+     - BFP format
+     - Bits
+   * - tile buffer
+     - 4 tiles of 512 beats
+     - 4 tiles of up to 512 beats
+     - 524,288
+   * - output buffer
+     - 2 halves of 32 channels by 256 cells
+     - 2 staging buffers and 12 regions
+     - 524,288
+   * - NCI accumulator
+     - 256 cells
+     - 256 cells
+     - 9,984
+
+A beat of a BFP tile read that is answered without an error and holds a block
+with an exponent above 9 is a format error. A beat answered with an error is
+not checked. A tile with a format error in any beat is one
+``tile_read_error`` event and one ``tile_format_error`` event, and a tile with
+both kinds of error is one event of each kind.
+
+The figures below are measured as for the 16-bit format, in cycles per 4,096
+samples, which is half a BFP tile. You can measure both with
+``make doppler-rate-bfp``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Memory
+     - Cycles per 4,096 samples, whole frame
+     - Cycles per 4,096 samples, steady state
+   * - one beat per cycle, shared by reads and writes
+     - 1,025.1
+     - 1,024.1
+   * - one read beat and one write beat per cycle
+     - 1,025.0
+     - 1,024.0

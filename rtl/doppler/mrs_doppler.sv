@@ -26,135 +26,136 @@ module mrs_doppler
     FRAME_DONE
   } frame_state_e;
 
-  frame_state_e                   frame_state;
-  logic                           frame_slot;
-  logic                           start_work;
-  logic                           run;
-  logic                           bfp;
-  logic         [ TX_COUNT_W-1:0] pair_count;
-  logic         [ TX_COUNT_W-1:0] group_count;
-  logic         [BLOCK_CNT_W-1:0] blocks;
-  logic         [     PAIR_W-1:0] pairs;
-  logic                           odd_tx;
-  logic       [GROUP_SLOT_W-1:0]  last_slot;
-  logic         [            7:0] n_loop;
-  logic         [ FFT_STAGES-1:0] shift;
-  logic                           table_set;
-  logic                           unused_room;
+  frame_state_e                      frame_state;
+  logic                              frame_slot;
+  logic                              start_work;
+  logic                              run;
+  logic                              bfp;
+  logic           [      PAIR_W-1:0] pair_count;
+  logic           [      PAIR_W-1:0] group_count;
+  logic                              unused_busy;
+  logic           [ BLOCK_CNT_W-1:0] blocks;
+  logic           [      PAIR_W-1:0] pairs;
+  logic                              odd_tx;
+  logic           [GROUP_SLOT_W-1:0] last_slot;
+  logic           [             7:0] n_loop;
+  logic           [  FFT_STAGES-1:0] shift;
+  logic                              table_set;
+  logic                              unused_room;
 
-  logic         [TILE_SLOT_W-1:0] tile_space;
-  logic         [TILE_SLOT_W-1:0] tile_credit;
-  logic         [   CREDIT_W-1:0] out_space;
-  logic         [   CREDIT_W-1:0] out_credit;
-  logic         [   CREDIT_W-1:0] drain_owed;
-  logic         [   CREDIT_W-1:0] stage_space;
-  logic         [   CREDIT_W-1:0] stage_credit;
-  logic         [  BIN_CNT_W-1:0] bins_ready;
-  logic                           tile_held;
-  logic                           read_defer;
+  logic           [ TILE_SLOT_W-1:0] tile_space;
+  logic           [ TILE_SLOT_W-1:0] tile_credit;
+  logic           [    CREDIT_W-1:0] out_space;
+  logic           [    CREDIT_W-1:0] out_credit;
+  logic           [    CREDIT_W-1:0] drain_owed;
+  logic           [    CREDIT_W-1:0] stage_space;
+  logic           [    CREDIT_W-1:0] stage_credit;
+  logic           [   BIN_CNT_W-1:0] bins_ready;
+  logic                              tile_held;
+  logic                              read_defer;
 
-  logic         [            1:0] tile_reserve;
-  logic         [            1:0] tile_loaded;
-  logic         [ TILE_SLOTS-1:0] tile_zero;
-  logic                           read_error;
-  logic                           format_error;
-  logic                           tile_wr_valid;
-  logic         [  TILE_ID_W-1:0] tile_wr_slot;
-  logic         [     LOOP_W-1:0] tile_wr_loop;
-  logic         [            1:0] tile_wr_group;
-  logic         [ AXI_DATA_W-1:0] tile_wr_data;
+  logic           [             1:0] tile_reserve;
+  logic           [             1:0] tile_loaded;
+  logic           [  TILE_SLOTS-1:0] tile_zero;
+  logic                              read_error;
+  logic                              format_error;
+  logic                              tile_wr_valid;
+  logic           [   TILE_ID_W-1:0] tile_wr_slot;
+  logic           [      LOOP_W-1:0] tile_wr_loop;
+  logic           [             1:0] tile_wr_group;
+  logic           [  AXI_DATA_W-1:0] tile_wr_data;
 
-  logic                           feed_pass_start;
-  logic                           feed_pass_end;
-  logic                           feed_group_start;
-  logic         [            1:0] feed_tile_take;
-  logic         [            1:0] feed_tile_release;
-  logic                           tile_rd_en;
-  logic         [  TILE_ID_W-1:0] tile_rd_slot;
-  logic         [      TAU_W-1:0] tile_rd_tau;
-  logic         [     QUAD_W-1:0] tile_rd_quad;
-  logic         [            1:0] tile_rd_group;
-  logic         [TILE_WORD_W-1:0] tile_rd_word      [    RAILS];
-  logic                           window_en;
-  logic         [      TAU_W-1:0] window_tau;
-  logic         [   WINDOW_W-1:0] window            [    RAILS];
-  logic                           step_en;
-  logic         [       TX_W-1:0] step_slot;
-  logic         [    PHASE_W-1:0] step;
-  logic                           desc_push;
-  mrs_xform_t                     desc;
-  logic                           desc_room;
-  logic                           fft_in_valid;
-  logic         [      TAU_W-1:0] fft_in_tau;
-  mrs_dlane_t                     fft_in_data;
+  logic                              feed_pass_start;
+  logic                              feed_pass_end;
+  logic                              feed_group_start;
+  logic           [             1:0] feed_tile_take;
+  logic           [             1:0] feed_tile_release;
+  logic                              tile_rd_en;
+  logic           [   TILE_ID_W-1:0] tile_rd_slot;
+  logic           [       TAU_W-1:0] tile_rd_tau;
+  logic           [      QUAD_W-1:0] tile_rd_quad;
+  logic           [             1:0] tile_rd_group;
+  logic           [ TILE_WORD_W-1:0] tile_rd_word        [    RAILS];
+  logic                              window_en;
+  logic           [       TAU_W-1:0] window_tau;
+  logic           [    WINDOW_W-1:0] window              [    RAILS];
+  logic                              step_en;
+  logic           [        TX_W-1:0] step_slot;
+  logic           [     PHASE_W-1:0] step;
+  logic                              desc_push;
+  mrs_xform_t                        desc;
+  logic                              desc_room;
+  logic                              fft_in_valid;
+  logic           [       TAU_W-1:0] fft_in_tau;
+  mrs_dlane_t                        fft_in_data;
 
-  logic                           fft_early_valid;
-  logic                           fft_out_valid;
-  logic         [      TAU_W-1:0] fft_out_tau;
-  mrs_dlane_t                     fft_out_data;
+  logic                              fft_early_valid;
+  logic                              fft_out_valid;
+  logic           [       TAU_W-1:0] fft_out_tau;
+  mrs_dlane_t                        fft_out_data;
 
-  logic                           out_wr_valid;
-  logic                           out_wr_half;
-  logic         [    XFORM_W-1:0] out_wr_channel;
-  logic         [      TAU_W-1:0] out_wr_tau;
-  mrs_cplx16_t                    out_wr_data       [    LANES] [RAILS];
-  logic                           post_pass_done;
-  logic         [      LANES-1:0] overflow;
+  logic                              out_wr_valid;
+  logic                              out_wr_half;
+  logic           [     XFORM_W-1:0] out_wr_channel;
+  logic           [       TAU_W-1:0] out_wr_tau;
+  mrs_cplx16_t                       out_wr_data         [    LANES] [RAILS];
+  logic                              post_pass_done;
+  logic           [       LANES-1:0] overflow;
 
-  logic                           drain_pass_start;
-  logic                           drain_pass_done;
-  logic                           drain_finished;
-  logic                           drain_idle;
-  logic                           out_rd_en;
-  logic                           out_rd_half;
-  logic         [     CELL_W-1:0] out_rd_cell;
-  logic         [            1:0] out_rd_group;
-  mrs_cplx16_t                    out_rd_data       [OUT_BANKS];
-  logic                           beat_valid;
-  mrs_cplx16_t                    beat_data         [OUT_BANKS];
-  logic         [    RANGE_W-1:0] beat_range;
-  logic         [  DOPPLER_W-1:0] beat_doppler;
-  logic                           beat_cell_last;
-  logic                           beat_first_pair;
-  logic                           beat_last_pair;
-  logic                           write_error;
-  logic                           nci_busy;
+  logic                              drain_pass_start;
+  logic                              drain_pass_done;
+  logic                              drain_finished;
+  logic                              drain_idle;
+  logic                              out_rd_en;
+  logic                              out_rd_half;
+  logic           [      CELL_W-1:0] out_rd_cell;
+  logic           [             1:0] out_rd_group;
+  mrs_cplx16_t                       out_rd_data         [OUT_BANKS];
+  logic                              beat_valid;
+  mrs_cplx16_t                       beat_data           [OUT_BANKS];
+  logic           [     RANGE_W-1:0] beat_range;
+  logic           [   DOPPLER_W-1:0] beat_doppler;
+  logic                              beat_cell_last;
+  logic                              beat_first_pair;
+  logic                              beat_last_pair;
+  logic                              write_error;
+  logic                              nci_busy;
 
-  logic                           group_take;
-  logic                           group_release;
-  logic                           stage_rd_en;
-  logic                           stage_rd_buffer;
-  logic                           stage_rd_beat;
-  logic         [  DOPPLER_W-1:0] stage_rd_doppler;
-  mrs_cplx16_t                    stage_rd_data     [ENC_LANES];
-  logic         [    REGIONS-1:0] region_busy;
-  logic         [    REGIONS-1:0] region_free;
-  logic                           block_wr_en;
-  logic         [   REGION_W-1:0] block_wr_region;
-  logic         [  DOPPLER_W-1:0] block_wr_doppler;
-  mrs_bfp_block_t                 block_wr_data;
-  logic                           block_rd_en;
-  logic         [   REGION_W-1:0] block_rd_region;
-  logic         [  DOPPLER_W-1:0] block_rd_doppler;
-  mrs_bfp_block_t                 block_rd_data;
-  logic                           bin_done;
-  logic                           enc_beat_valid;
-  mrs_cplx16_t                    enc_beat_data     [OUT_BANKS];
-  logic         [    RANGE_W-1:0] enc_beat_range;
-  logic         [  DOPPLER_W-1:0] enc_beat_doppler;
-  logic                           enc_beat_cell_last;
-  logic                           enc_beat_first_slot;
-  logic                           enc_beat_last_slot;
-  logic                           nci_valid;
-  mrs_cplx16_t                    nci_data          [OUT_BANKS];
-  logic         [    RANGE_W-1:0] nci_range;
-  logic         [  DOPPLER_W-1:0] nci_doppler;
-  logic                           nci_cell_last;
-  logic                           nci_first;
-  logic                           nci_last;
+  logic                              group_take;
+  logic                              group_release;
+  logic                              stage_rd_en;
+  logic                              stage_rd_buffer;
+  logic                              stage_rd_beat;
+  logic           [   DOPPLER_W-1:0] stage_rd_doppler;
+  mrs_cplx16_t                       stage_rd_data       [ENC_LANES];
+  logic           [     REGIONS-1:0] region_busy;
+  logic           [     REGIONS-1:0] region_free;
+  logic                              block_wr_en;
+  logic           [    REGION_W-1:0] block_wr_region;
+  logic           [   DOPPLER_W-1:0] block_wr_doppler;
+  mrs_bfp_block_t                    block_wr_data;
+  logic                              block_rd_en;
+  logic           [    REGION_W-1:0] block_rd_region;
+  logic           [   DOPPLER_W-1:0] block_rd_doppler;
+  mrs_bfp_block_t                    block_rd_data;
+  logic                              bin_done;
+  logic                              enc_beat_valid;
+  mrs_cplx16_t                       enc_beat_data       [OUT_BANKS];
+  logic           [     RANGE_W-1:0] enc_beat_range;
+  logic           [   DOPPLER_W-1:0] enc_beat_doppler;
+  logic                              enc_beat_cell_last;
+  logic                              enc_beat_first_slot;
+  logic                              enc_beat_last_slot;
+  logic                              nci_valid;
+  mrs_cplx16_t                       nci_data            [OUT_BANKS];
+  logic           [     RANGE_W-1:0] nci_range;
+  logic           [   DOPPLER_W-1:0] nci_doppler;
+  logic                              nci_cell_last;
+  logic                              nci_first;
+  logic                              nci_last;
 
-  logic         [  PENDING_W-1:0] overflow_pending;
-  logic                           overflow_pulse;
+  logic           [   PENDING_W-1:0] overflow_pending;
+  logic                              overflow_pulse;
 
   // Frame start, done and the frame's settings
   assign start_work = stage.start && !stage.aborted;
@@ -191,8 +192,8 @@ module mrs_doppler
 
   // A pass takes a slot pair in the 16-bit format and a group of two pairs in the BFP
   // format; a pair or group past N_tx is neither read nor run
-  assign pair_count  = (TX_COUNT_W'(cfg.ctx[stage.slot].n_tx) + TX_COUNT_W'(1)) >> 1;
-  assign group_count = (TX_COUNT_W'(cfg.ctx[stage.slot].n_tx) + TX_COUNT_W'(3)) >> 2;
+  assign pair_count  = PAIR_W'((TX_COUNT_W'(cfg.ctx[stage.slot].n_tx) + TX_COUNT_W'(1)) >> 1);
+  assign group_count = PAIR_W'((TX_COUNT_W'(cfg.ctx[stage.slot].n_tx) + TX_COUNT_W'(3)) >> 2);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -210,10 +211,10 @@ module mrs_doppler
       bfp        <= cfg.ctx[stage.slot].cube_bfp;
       blocks     <= BLOCK_CNT_W'(cfg.ctx[stage.slot].n_range >> 1);
       if (cfg.ctx[stage.slot].cube_bfp) begin
-        pairs  <= PAIR_W'(group_count);
+        pairs  <= group_count;
         odd_tx <= pair_count[0];
       end else begin
-        pairs  <= PAIR_W'(pair_count);
+        pairs  <= pair_count;
         odd_tx <= cfg.ctx[stage.slot].n_tx[0];
       end
       last_slot <= GROUP_SLOT_W'(cfg.ctx[stage.slot].n_tx - 4'd1);
@@ -264,43 +265,43 @@ module mrs_doppler
 
   // Tile reads
   mrs_doppler_rd u_rd (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .clear     (start_work),
-    .run       (run),
-    .bfp       (bfp),
-    .slot      (frame_slot),
-    .blocks    (blocks),
-    .pairs     (pairs),
-    .odd_tx    (odd_tx),
-    .defer     (read_defer),
-    .tile_space(tile_space),
-    .reserve   (tile_reserve),
-    .loaded    (tile_loaded),
-    .tile_zero (tile_zero),
-    .tile_rd   (tile_rd),
-    .wr_valid  (tile_wr_valid),
-    .wr_slot   (tile_wr_slot),
-    .wr_loop   (tile_wr_loop),
-    .wr_group  (tile_wr_group),
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .clear       (start_work),
+    .run         (run),
+    .bfp         (bfp),
+    .slot        (frame_slot),
+    .blocks      (blocks),
+    .pairs       (pairs),
+    .odd_tx      (odd_tx),
+    .defer       (read_defer),
+    .tile_space  (tile_space),
+    .reserve     (tile_reserve),
+    .loaded      (tile_loaded),
+    .tile_zero   (tile_zero),
+    .tile_rd     (tile_rd),
+    .wr_valid    (tile_wr_valid),
+    .wr_slot     (tile_wr_slot),
+    .wr_loop     (tile_wr_loop),
+    .wr_group    (tile_wr_group),
     .wr_data     (tile_wr_data),
     .read_error  (read_error),
     .format_error(format_error)
   );
 
   mrs_doppler_tilebuf u_tilebuf (
-    .clk        (clk),
-    .wr_valid   (tile_wr_valid),
-    .wr_slot    (tile_wr_slot),
-    .wr_loop    (tile_wr_loop),
-    .wr_group   (tile_wr_group),
-    .wr_data    (tile_wr_data),
-    .rd_en      (tile_rd_en),
-    .rd_slot    (tile_rd_slot),
-    .rd_tau     (tile_rd_tau),
-    .rd_quad    (tile_rd_quad),
-    .rd_group   (tile_rd_group),
-    .rd_word    (tile_rd_word)
+    .clk     (clk),
+    .wr_valid(tile_wr_valid),
+    .wr_slot (tile_wr_slot),
+    .wr_loop (tile_wr_loop),
+    .wr_group(tile_wr_group),
+    .wr_data (tile_wr_data),
+    .rd_en   (tile_rd_en),
+    .rd_slot (tile_rd_slot),
+    .rd_tau  (tile_rd_tau),
+    .rd_quad (tile_rd_quad),
+    .rd_group(tile_rd_group),
+    .rd_word (tile_rd_word)
   );
 
   mrs_doppler_tbl u_tbl (
@@ -453,41 +454,41 @@ module mrs_doppler
   );
 
   mrs_doppler_drain u_drain (
-    .clk            (clk),
-    .rst_n          (rst_n),
-    .clear          (start_work),
-    .run            (run),
-    .bfp            (bfp),
-    .slot           (frame_slot),
-    .blocks         (blocks),
-    .pairs          (pairs),
-    .last_slot      (last_slot),
-    .pass_ready     (bfp ? (bins_ready != '0) : (out_credit != '0)),
-    .pass_start     (drain_pass_start),
-    .pass_done      (drain_pass_done),
-    .finished       (drain_finished),
-    .idle           (drain_idle),
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .clear           (start_work),
+    .run             (run),
+    .bfp             (bfp),
+    .slot            (frame_slot),
+    .blocks          (blocks),
+    .pairs           (pairs),
+    .last_slot       (last_slot),
+    .pass_ready      (bfp ? (bins_ready != '0) : (out_credit != '0)),
+    .pass_start      (drain_pass_start),
+    .pass_done       (drain_pass_done),
+    .finished        (drain_finished),
+    .idle            (drain_idle),
     .block_rd_en     (block_rd_en),
     .block_rd_region (block_rd_region),
     .block_rd_doppler(block_rd_doppler),
     .block_rd_data   (block_rd_data),
     .block_wr_en     (block_wr_en),
-    .block_wr_region (block_wr_region),
+    .block_wr_row    (block_wr_region[REGION_W-1:1]),
     .region_free     (region_free),
-    .rd_en          (out_rd_en),
-    .rd_half        (out_rd_half),
-    .rd_cell        (out_rd_cell),
-    .rd_group       (out_rd_group),
-    .rd_data        (out_rd_data),
-    .beat_valid     (beat_valid),
-    .beat_data      (beat_data),
-    .beat_range     (beat_range),
-    .beat_doppler   (beat_doppler),
-    .beat_cell_last (beat_cell_last),
-    .beat_first_pair(beat_first_pair),
-    .beat_last_pair (beat_last_pair),
-    .dc_wr          (dc_wr),
-    .write_error    (write_error)
+    .rd_en           (out_rd_en),
+    .rd_half         (out_rd_half),
+    .rd_cell         (out_rd_cell),
+    .rd_group        (out_rd_group),
+    .rd_data         (out_rd_data),
+    .beat_valid      (beat_valid),
+    .beat_data       (beat_data),
+    .beat_range      (beat_range),
+    .beat_doppler    (beat_doppler),
+    .beat_cell_last  (beat_cell_last),
+    .beat_first_pair (beat_first_pair),
+    .beat_last_pair  (beat_last_pair),
+    .dc_wr           (dc_wr),
+    .write_error     (write_error)
   );
 
   // Power of the cube beats, or of the encoder's input in the BFP format
@@ -516,6 +517,9 @@ module mrs_doppler
   // Descriptor room is guaranteed by the FFT latency and watched by the checker
   assign unused_room = desc_room;
 
+  // Regions in use, watched by the checker only
+  assign unused_busy = ^region_busy;
+
   // Saturation events, one pulse per transform
   assign overflow_pulse = (overflow_pending != '0);
 
@@ -528,12 +532,12 @@ module mrs_doppler
     end
   end
 
-  assign evt.doppler_overflow      = overflow_pulse;
-  assign evt.doppler_overflow_slot = frame_slot;
-  assign evt.tile_read_error       = read_error;
-  assign evt.tile_read_error_slot  = frame_slot;
-  assign evt.dc_write_error        = write_error;
-  assign evt.dc_write_error_slot   = frame_slot;
+  assign evt.doppler_overflow       = overflow_pulse;
+  assign evt.doppler_overflow_slot  = frame_slot;
+  assign evt.tile_read_error        = read_error;
+  assign evt.tile_read_error_slot   = frame_slot;
+  assign evt.dc_write_error         = write_error;
+  assign evt.dc_write_error_slot    = frame_slot;
   assign evt.tile_format_error      = format_error;
   assign evt.tile_format_error_slot = frame_slot;
 

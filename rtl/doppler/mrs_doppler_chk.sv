@@ -61,34 +61,32 @@ module mrs_doppler_chk
   input logic                   expect_valid,
 
   // BFP format
-  input logic                   bfp,
-  input logic                   check_valid,
-  input logic                   check_ready,
-  input logic [            1:0] decode_valid,
-  input logic [            1:0] decode_ready,
-  input logic                   format_error,
-  input logic                   read_error,
-  input logic [            1:0] stage_space,
-  input logic [            1:0] stage_credit,
-  input logic [  BIN_CNT_W-1:0] bins_ready,
-  input logic                   feed_group_start,
-  input logic                   stage_rd_en,
-  input logic                   stage_rd_buffer,
-  input logic                   group_ready,
-  input logic                   group_take,
-  input logic                   encode_active,
-  input logic [   REGION_W-1:0] encode_region,
-  input logic [    REGIONS-1:0] region_busy,
-  input logic [    REGIONS-1:0] region_free,
-  input logic                   block_wr_en,
-  input logic [   REGION_W-1:0] block_wr_region,
-  input logic                   block_rd_en,
-  input logic [   REGION_W-1:0] block_rd_region,
-  input logic                   drain_row_busy,
-  input logic                   enc_in_valid,
-  input logic                   enc_in_ready,
-  input logic                   enc_fifo_ready,
-  input logic                   enc_fifo_push
+  input logic                 bfp,
+  input logic                 check_valid,
+  input logic                 check_ready,
+  input logic [          1:0] decode_valid,
+  input logic [          1:0] decode_ready,
+  input logic                 format_error,
+  input logic                 read_error,
+  input logic [          1:0] stage_space,
+  input logic [          1:0] stage_credit,
+  input logic [BIN_CNT_W-1:0] bins_ready,
+  input logic                 feed_group_start,
+  input logic                 stage_rd_en,
+  input logic                 stage_rd_buffer,
+  input logic                 group_ready,
+  input logic                 group_take,
+  input logic                 encode_active,
+  input logic [ REGION_W-1:0] encode_region,
+  input logic [  REGIONS-1:0] region_busy,
+  input logic [  REGIONS-1:0] region_free,
+  input logic                 block_wr_en,
+  input logic [ REGION_W-1:0] block_wr_region,
+  input logic                 block_rd_en,
+  input logic [ REGION_W-1:0] block_rd_region,
+  input logic                 drain_row_busy,
+  input logic                 enc_fifo_ready,
+  input logic                 enc_fifo_push
 );
 
   default clocking @(posedge clk);
@@ -229,7 +227,5 @@ module mrs_doppler_chk
   cover property (group_ready && !encode_active && region_busy[encode_region]);
   c_row_shared :
   cover property (drain_row_busy);
-  c_encoder_stalls :
-  cover property (enc_in_valid && !enc_in_ready);
 
 endmodule

@@ -29,7 +29,7 @@ module mrs_doppler_drain
   output logic           [DOPPLER_W-1:0] block_rd_doppler,
   input  mrs_bfp_block_t                 block_rd_data,
   input  logic                           block_wr_en,
-  input  logic           [ REGION_W-1:0] block_wr_region,
+  input  logic           [ REGION_W-2:0] block_wr_row,
   output logic           [  REGIONS-1:0] region_free,
 
   // Output buffer reads
@@ -128,7 +128,7 @@ module mrs_doppler_drain
   );
 
   assign first_pair = (pair == '0);
-  assign last_pair  = (pair == pairs - PAIR_W'(1));
+  assign last_pair = (pair == pairs - PAIR_W'(1));
 
   // Drain a written half cell by cell, four beats per cell. In the BFP format a drain
   // pass is one bin of a pass, and beat j of a cell is the block of slot j of the
@@ -140,8 +140,7 @@ module mrs_doppler_drain
   assign block_rd_doppler = count[DOPPLER_W+1:2];
 
   // Leave a block row to the encoder in a cycle that it writes there
-  assign row_busy = block_needed && block_wr_en
-                  && (block_wr_region[REGION_W-1:1] == block_rd_region[REGION_W-1:1]);
+  assign row_busy = block_needed && block_wr_en && (block_wr_row == block_rd_region[REGION_W-1:1]);
 
   assign pass_start = !active && run && !finished && pass_ready;
   assign data_room = data_push_ready && !(issue_q && (data_count == DATA_CNT_W'(DATA_DEPTH - 1)));

@@ -22,7 +22,7 @@ module mrs_doppler_encode
   output logic                        stage_rd_buffer,
   output logic                        stage_rd_beat,
   output logic        [DOPPLER_W-1:0] stage_rd_doppler,
-  input  mrs_cplx16_t                 stage_rd_data    [ENC_LANES],
+  input  mrs_cplx16_t                 stage_rd_data   [ENC_LANES],
 
   // Block regions
   input  logic [REGIONS-1:0] region_free,
@@ -69,38 +69,39 @@ module mrs_doppler_encode
     mrs_cplx16_t [ENC_LANES-1:0] samples;
   } entry_t;
 
-  logic                                      [     BLOCK_W-1:0] block;
-  logic                                      [      PAIR_W-1:0] pair;
-  logic                                                         unused_half;
-  logic                                                         finished;
-  logic                                                         last_group;
-  logic                                      [GROUP_SLOT_W-1:0] pass_last_slot;
-  logic                                      [GROUP_SLOT_W-1:0] slot;
-  logic                                                         bin;
-  logic                                      [    REGION_W-1:0] base;
-  logic                                      [    REGION_W-1:0] region;
-  logic                                                         active;
-  logic                                                         buffer;
-  logic                                      [STAGE_COUNT_W-1:0] count;
-  logic                                                         room;
-  logic                                                         issue;
-  logic                                                         issue_q;
-  logic                                                         group_end;
-  logic                                                         pass_advance;
-  meta_t                                                        meta_q;
-  entry_t                                                       fifo_in;
-  logic                                                         fifo_ready;
-  logic                                                         fifo_valid;
-  logic                                      [ $bits(entry_t)-1:0] fifo_bits;
-  entry_t                                                       fifo_head;
-  logic                                      [    FIFO_CNT_W-1:0] fifo_count;
-  logic                                                         pop;
-  logic                                                         enc_ready;
-  logic                                                         enc_valid;
-  mrs_bfp_block_t                                               enc_block;
-  logic                                      [  $bits(tag_t)-1:0] enc_tag_bits;
-  tag_t                                                         enc_tag;
-  logic                                                         unused_fifo;
+  logic           [       BLOCK_W-1:0] block;
+  logic           [        PAIR_W-1:0] pair;
+  logic                                unused_half;
+  logic                                finished;
+  logic                                last_group;
+  logic           [  GROUP_SLOT_W-1:0] pass_last_slot;
+  logic           [  GROUP_SLOT_W-1:0] slot;
+  logic                                bin;
+  logic           [      REGION_W-1:0] base;
+  logic           [      REGION_W-1:0] region;
+  logic                                active;
+  logic                                buffer;
+  logic           [ STAGE_COUNT_W-1:0] count;
+  logic                                room;
+  logic                                issue;
+  logic                                issue_q;
+  logic                                group_end;
+  logic                                pass_advance;
+  meta_t                               meta_q;
+  entry_t                              fifo_in;
+  logic                                fifo_ready;
+  logic                                fifo_valid;
+  logic           [$bits(entry_t)-1:0] fifo_bits;
+  entry_t                              fifo_head;
+  logic           [    FIFO_CNT_W-1:0] fifo_count;
+  logic                                pop;
+  logic                                enc_ready;
+  logic                                enc_valid;
+  mrs_bfp_block_t                      enc_block;
+  logic           [  $bits(tag_t)-1:0] enc_tag_bits;
+  tag_t                                enc_tag;
+  logic                                unused_fifo;
+  logic           [   2**REGION_W-1:0] region_held;
 
   mrs_doppler_pass_cnt u_pass (
     .clk     (clk),
@@ -119,8 +120,10 @@ module mrs_doppler_encode
   assign pass_last_slot = last_group ? last_slot : GROUP_SLOT_W'(BFP_GROUP_SLOTS - 1);
   assign region         = region_of(base, {slot, bin});
 
-  // Encode a written group once its region has been drained
-  assign group_take     = !active && run && !finished && group_ready && !region_busy[region];
+  // Encode a written group once its region has been drained. The index is widened to
+  // every value of its width, because a read past the last region is undefined.
+  assign region_held    = (2 ** REGION_W)'(region_busy);
+  assign group_take     = !active && run && !finished && group_ready && !region_held[region];
   assign issue          = active && room;
   assign group_end      = issue && (count == COUNT_LAST);
   assign pass_advance   = group_end && (slot == pass_last_slot) && bin;
@@ -164,8 +167,7 @@ module mrs_doppler_encode
     if (!rst_n || clear) begin
       region_busy <= '0;
     end else begin
-      region_busy <= (region_busy & ~region_free)
-                   | (group_take ? (REGIONS'(1) << region) : '0);
+      region_busy <= (region_busy & ~region_free) | (group_take ? (REGIONS'(1) << region) : '0);
     end
   end
 
@@ -174,9 +176,9 @@ module mrs_doppler_encode
   assign room = (FIFO_CNT_W + 1)'(fifo_count) + (FIFO_CNT_W + 1)'(issue_q)
               < (FIFO_CNT_W + 1)'(FIFO_DEPTH) + (FIFO_CNT_W + 1)'(pop);
 
-  assign stage_rd_en      = issue;
-  assign stage_rd_buffer  = buffer;
-  assign stage_rd_beat    = count[0];
+  assign stage_rd_en = issue;
+  assign stage_rd_buffer = buffer;
+  assign stage_rd_beat = count[0];
   assign stage_rd_doppler = count[STAGE_COUNT_W-1:1];
 
   always_ff @(posedge clk) begin
@@ -189,13 +191,13 @@ module mrs_doppler_encode
 
   always_ff @(posedge clk) begin
     if (issue) begin
-      meta_q.tag.region   <= region;
-      meta_q.tag.doppler  <= count[STAGE_COUNT_W-1:1];
+      meta_q.tag.region <= region;
+      meta_q.tag.doppler <= count[STAGE_COUNT_W-1:1];
       meta_q.tag.bin_done <= (slot == pass_last_slot) && (count[STAGE_COUNT_W-1:1] == DOPPLER_LAST);
-      meta_q.range        <= {block, bin};
-      meta_q.beat         <= count[0];
-      meta_q.first_slot   <= (pair == '0) && (slot == '0);
-      meta_q.last_slot    <= last_group && (slot == last_slot);
+      meta_q.range <= {block, bin};
+      meta_q.beat <= count[0];
+      meta_q.first_slot <= (pair == '0) && (slot == '0);
+      meta_q.last_slot <= last_group && (slot == last_slot);
     end
   end
 
@@ -243,7 +245,7 @@ module mrs_doppler_encode
     .out_tag  (enc_tag_bits)
   );
 
-  assign enc_tag = tag_t'(enc_tag_bits);
+  assign enc_tag         = tag_t'(enc_tag_bits);
 
   // Sum the power of the 16-bit outputs as the encoder takes them
   assign beat_valid      = pop;

@@ -33,7 +33,7 @@ module mrs_doppler_feed
   output logic [      TAU_W-1:0] rd_tau,
   output logic [     QUAD_W-1:0] rd_quad,
   output logic [            1:0] rd_group,
-  input  logic [TILE_WORD_W-1:0] rd_word    [RAILS],
+  input  logic [TILE_WORD_W-1:0] rd_word [RAILS],
 
   // Tables
   output logic                window_en,
@@ -52,63 +52,68 @@ module mrs_doppler_feed
 );
 
   localparam int unsigned DECODE_LAT = 2;
-  localparam int unsigned LATENCY = 4 + DECODE_LAT;
+  localparam int unsigned LATENCY = 4;
+  localparam int unsigned BFP_LATENCY = LATENCY + DECODE_LAT;
   localparam int unsigned PROD_W = SAMPLE_W + WINDOW_W + 1;
+  localparam int unsigned SPLIT_W = WINDOW_W / 2;
+  localparam int unsigned PART_W = SAMPLE_W + SPLIT_W + 1;
   localparam logic [TAU_W-1:0] TAU_LAST = TAU_W'(HALF_POINTS - 1);
   localparam logic [XFORM_W-1:0] PAIR_LAST = XFORM_W'(PAIR_CH - 1);
   localparam int unsigned GROUP_W = $clog2(GROUP_XFORMS);
   localparam logic [GROUP_W-1:0] GROUP_LAST = GROUP_W'(GROUP_XFORMS - 1);
 
-  logic                           [       TAU_W-1:0] tau;
-  logic                                              active;
-  logic                           [     XFORM_W-1:0] channel;
-  logic                           [     BLOCK_W-1:0] block;
-  logic                           [      PAIR_W-1:0] pair;
-  logic                                              half;
-  logic                                              group_half;
-  logic                                              last_pass;
-  logic                                              finished;
-  logic                                              last_group;
-  logic                                              next_last_group;
-  logic                                              plan_last_group;
-  logic                                              plan_short;
-  logic                           [GROUP_SLOT_W-1:0] pass_last_slot;
-  logic                           [     XFORM_W-1:0] channel_last;
-  logic                                              window_end;
-  logic                                              xform_end;
-  logic                           [     XFORM_W-1:0] next_channel;
-  logic                                              end_of_pass;
-  logic                                              more_work;
-  logic                                              tile_first;
-  logic                           [             1:0] take_need;
-  logic                                              buffer_free;
-  logic                                              can_run;
-  logic                                              run_next;
-  logic                           [       RAILS-1:0] zero;
-  logic                           [       RAILS-1:0] zero_q;
-  logic                                              pick_q;
-  logic                                              half_q;
-  logic                           [     XFORM_W-1:0] channel_q;
-  logic                                              group_end_q;
-  logic                                              desc_due_q;
-  logic                           [     LATENCY-1:0] valid_delay;
-  logic                           [       TAU_W-1:0] tau_delay      [LATENCY];
-  mrs_cplx16_t                                       sample_a       [  LANES] [RAILS];
-  mrs_cplx16_t                                       sample_b       [  LANES] [RAILS];
-  mrs_cplx16_t                                       sample_q       [  LANES] [RAILS];
-  logic                           [    WINDOW_W-1:0] window_a       [  RAILS];
-  logic                           [    WINDOW_W-1:0] window_b       [  RAILS];
-  logic                           [    WINDOW_W-1:0] window_q       [  RAILS];
-  logic signed                    [      PROD_W-1:0] prod_i_q       [  LANES] [RAILS];
-  logic signed                    [      PROD_W-1:0] prod_q_q       [  LANES] [RAILS];
-  mrs_bfp_quad_t                                     quad           [  RAILS];
-  mrs_bfp_block_t                                    decode_block   [  RAILS];
-  logic                           [       RAILS-1:0] decode_ready;
-  logic                           [       RAILS-1:0] decode_valid;
-  logic                           [       RAILS-1:0] decode_format;
-  logic                           [       RAILS-1:0] decode_tag;
-  mrs_cplx16_t [N_RX-1:0]                            decode_sample  [  RAILS];
-  logic                                              unused_decode;
+  logic           [       TAU_W-1:0] tau;
+  logic                              active;
+  logic           [     XFORM_W-1:0] channel;
+  logic           [     BLOCK_W-1:0] block;
+  logic           [      PAIR_W-1:0] pair;
+  logic                              half;
+  logic                              group_half;
+  logic                              last_pass;
+  logic                              finished;
+  logic                              last_group;
+  logic                              next_last_group;
+  logic                              plan_last_group;
+  logic                              plan_short;
+  logic           [GROUP_SLOT_W-1:0] pass_last_slot;
+  logic           [     XFORM_W-1:0] channel_last;
+  logic                              window_end;
+  logic                              xform_end;
+  logic           [     XFORM_W-1:0] next_channel;
+  logic                              end_of_pass;
+  logic                              more_work;
+  logic                              tile_first;
+  logic           [             1:0] take_need;
+  logic                              buffer_free;
+  logic                              can_run;
+  logic                              run_next;
+  logic           [       RAILS-1:0] zero;
+  logic           [       RAILS-1:0] zero_q;
+  logic                              pick_q;
+  logic                              half_q;
+  logic           [     XFORM_W-1:0] channel_q;
+  logic                              group_end_q;
+  logic                              desc_due_q;
+  logic           [ BFP_LATENCY-1:0] valid_delay;
+  logic           [       TAU_W-1:0] tau_delay       [BFP_LATENCY];
+  mrs_cplx16_t                       sample          [      LANES] [RAILS];
+  logic           [    WINDOW_W-1:0] window_a        [      RAILS];
+  logic           [    WINDOW_W-1:0] window_b        [      RAILS];
+  logic           [    WINDOW_W-1:0] weight          [      RAILS];
+  logic signed    [      PART_W-1:0] low_i_q         [      LANES] [RAILS];
+  logic signed    [      PART_W-1:0] low_q_q         [      LANES] [RAILS];
+  logic signed    [      PART_W-1:0] high_i_q        [      LANES] [RAILS];
+  logic signed    [      PART_W-1:0] high_q_q        [      LANES] [RAILS];
+  logic signed    [      PROD_W-1:0] prod_i_q        [      LANES] [RAILS];
+  logic signed    [      PROD_W-1:0] prod_q_q        [      LANES] [RAILS];
+  mrs_bfp_quad_t                     quad            [      RAILS];
+  mrs_bfp_block_t                    decode_block    [      RAILS];
+  logic           [       RAILS-1:0] decode_ready;
+  logic           [       RAILS-1:0] decode_valid;
+  logic           [       RAILS-1:0] decode_format;
+  logic           [       RAILS-1:0] decode_tag;
+  mrs_cplx16_t    [        N_RX-1:0] decode_sample   [      RAILS];
+  logic                              unused_decode;
 
   mrs_doppler_pass_cnt u_pass (
     .clk     (clk),
@@ -139,22 +144,22 @@ module mrs_doppler_feed
   // Transforms of a pass. A BFP pass runs only the slots of its group below N_tx,
   // sixteen transforms each.
   assign pass_last_slot = last_group ? last_slot : GROUP_SLOT_W'(BFP_GROUP_SLOTS - 1);
-  assign channel_last   = bfp ? {pass_last_slot, 4'hF} : PAIR_LAST;
+  assign channel_last = bfp ? {pass_last_slot, 4'hF} : PAIR_LAST;
 
   // Decide at every wrap of the counter whether the next transform runs. A tile is
   // taken at its first transform and released after its last, and a pass (a group in
   // the BFP format) takes an output buffer at its first transform.
-  assign window_end     = (tau == TAU_LAST);
-  assign xform_end      = window_end && active;
-  assign end_of_pass    = xform_end && (channel == channel_last);
-  assign next_channel   = end_of_pass ? '0 : (active ? channel + 1'b1 : channel);
-  assign more_work      = end_of_pass ? !last_pass : !finished;
+  assign window_end = (tau == TAU_LAST);
+  assign xform_end = window_end && active;
+  assign end_of_pass = xform_end && (channel == channel_last);
+  assign next_channel = end_of_pass ? '0 : (active ? channel + 1'b1 : channel);
+  assign more_work = end_of_pass ? !last_pass : !finished;
 
   // Find the pass of the next transform, which is the next one at the end of a pass.
   // A BFP pass of one or two slots reads one tile, and takes the zero tile with it.
   assign next_last_group = last_group ? (pairs == PAIR_W'(1)) : (pair + PAIR_W'(2) == pairs);
   assign plan_last_group = end_of_pass ? next_last_group : last_group;
-  assign plan_short      = bfp && plan_last_group && !last_slot[1];
+  assign plan_short = bfp && plan_last_group && !last_slot[1];
 
   assign tile_first = bfp ? (next_channel[4:0] == '0) : (next_channel[RX_W-1:0] == '0);
   assign take_need = (plan_short && (next_channel == '0)) ? 2'd2 : 2'd1;
@@ -250,20 +255,6 @@ module mrs_doppler_feed
   assign desc.last       = group_end_q;
   assign desc.phase_step = step;
 
-  // Select the bins and clear padding (16-bit format)
-  always_ff @(posedge clk) begin
-    for (int lane = 0; lane < LANES; lane++) begin
-      for (int rail = 0; rail < RAILS; rail++) begin
-        if (zero_q[rail] || !valid_delay[0]) begin
-          sample_a[lane][rail] <= '0;
-        end else begin
-          sample_a[lane][rail] <= mrs_cplx16_t'(rd_word[rail][lane*SAMPLE_W*2+:SAMPLE_W*2]);
-        end
-      end
-    end
-    sample_b <= sample_a;
-  end
-
   // Decode the two receivers of a BFP channel. Their mantissas sit in lanes 0 and 1
   // and the other lanes are zero, so synthesis keeps only two lanes of the decoder.
   for (genvar rail = 0; rail < RAILS; rail++) begin : g_decode
@@ -301,33 +292,54 @@ module mrs_doppler_feed
   // the format check on arrival
   assign unused_decode = ^{decode_ready, decode_format, decode_tag};
 
-  // Take the decoded or the delayed samples
+  // Take the decoded samples, or the words just read with padding cleared. A BFP
+  // sample comes two cycles after its read, and its window waits for it.
+  always_ff @(posedge clk) begin
+    window_a <= window;
+    window_b <= window_a;
+  end
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      for (int rail = 0; rail < RAILS; rail++) begin
+        if (bfp) begin
+          sample[lane][rail] = decode_valid[rail] ? decode_sample[rail][lane] : '0;
+        end else if (zero_q[rail] || !valid_delay[0]) begin
+          sample[lane][rail] = '0;
+        end else begin
+          sample[lane][rail] = mrs_cplx16_t'(rd_word[rail][lane*SAMPLE_W*2+:SAMPLE_W*2]);
+        end
+      end
+    end
+    for (int rail = 0; rail < RAILS; rail++) begin
+      weight[rail] = bfp ? window_b[rail] : window[rail];
+    end
+  end
+
+  // Window multiply over two stages: products with each half of the window, then
+  // their sum, then the round to four guard bits
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int rail = 0; rail < RAILS; rail++) begin
-        if (!bfp) begin
-          sample_q[lane][rail] <= sample_b[lane][rail];
-        end else if (decode_valid[rail]) begin
-          sample_q[lane][rail] <= decode_sample[rail][lane];
-        end else begin
-          sample_q[lane][rail] <= '0;
-        end
+        low_i_q[lane][rail] <= sample[lane][rail].i * $signed({1'b0, weight[rail][SPLIT_W-1:0]});
+        low_q_q[lane][rail] <= sample[lane][rail].q * $signed({1'b0, weight[rail][SPLIT_W-1:0]});
+        high_i_q[lane][rail] <= sample[lane][rail].i * $signed(
+          {1'b0, weight[rail][WINDOW_W-1:SPLIT_W]}
+        );
+        high_q_q[lane][rail] <= sample[lane][rail].q * $signed(
+          {1'b0, weight[rail][WINDOW_W-1:SPLIT_W]}
+        );
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    window_a <= window;
-    window_b <= window_a;
-    window_q <= window_b;
-  end
-
-  // Window multiply and round to four guard bits
-  always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int rail = 0; rail < RAILS; rail++) begin
-        prod_i_q[lane][rail] <= sample_q[lane][rail].i * $signed({1'b0, window_q[rail]});
-        prod_q_q[lane][rail] <= sample_q[lane][rail].q * $signed({1'b0, window_q[rail]});
+        prod_i_q[lane][rail] <= (PROD_W'(high_i_q[lane][rail]) <<< SPLIT_W)
+                              + PROD_W'(low_i_q[lane][rail]);
+        prod_q_q[lane][rail] <= (PROD_W'(high_q_q[lane][rail]) <<< SPLIT_W)
+                              + PROD_W'(low_q_q[lane][rail]);
       end
     end
   end
@@ -349,18 +361,18 @@ module mrs_doppler_feed
     if (!rst_n) begin
       valid_delay <= '0;
     end else begin
-      valid_delay <= LATENCY'({valid_delay, active});
+      valid_delay <= BFP_LATENCY'({valid_delay, active});
     end
   end
 
   always_ff @(posedge clk) begin
     tau_delay[0] <= tau;
-    for (int stage = 1; stage < LATENCY; stage++) begin
+    for (int stage = 1; stage < BFP_LATENCY; stage++) begin
       tau_delay[stage] <= tau_delay[stage-1];
     end
   end
 
-  assign fft_valid = valid_delay[LATENCY-1];
-  assign fft_tau   = tau_delay[LATENCY-1];
+  assign fft_valid = bfp ? valid_delay[BFP_LATENCY-1] : valid_delay[LATENCY-1];
+  assign fft_tau   = bfp ? tau_delay[BFP_LATENCY-1] : tau_delay[LATENCY-1];
 
 endmodule

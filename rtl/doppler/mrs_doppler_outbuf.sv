@@ -26,7 +26,7 @@ module mrs_doppler_outbuf
   input  logic                        stage_rd_buffer,
   input  logic                        stage_rd_beat,
   input  logic        [DOPPLER_W-1:0] stage_rd_doppler,
-  output mrs_cplx16_t                 stage_rd_data    [ENC_LANES],
+  output mrs_cplx16_t                 stage_rd_data   [ENC_LANES],
 
   // Block writes and reads (BFP format)
   input  logic                           block_wr_en,
@@ -44,22 +44,23 @@ module mrs_doppler_outbuf
   localparam int unsigned SUB_W = 2;
   localparam int unsigned REGION_ROWS = REGIONS / 2;
 
-  logic        [    BANK_W-1:0] write_select [OUT_BANKS];
-  logic                         write_bank   [OUT_BANKS];
-  logic        [ OUT_ROW_W-1:0] write_row    [OUT_BANKS];
+  logic        [    BANK_W-1:0] write_select   [OUT_BANKS];
+  logic                         write_bank     [OUT_BANKS];
+  logic        [ OUT_ROW_W-1:0] write_row      [OUT_BANKS];
   logic        [OUT_WORD_W-1:0] write_addr;
   logic        [ OUT_ROW_W-1:0] read_row;
   logic        [OUT_WORD_W-1:0] read_addr;
-  logic                         stage_write  [OUT_BANKS];
-  logic                         stage_rail   [OUT_BANKS];
-  logic        [OUT_WORD_W-1:0] stage_addr   [OUT_BANKS];
-  mrs_cplx16_t                  stage_wdata  [OUT_BANKS];
+  logic                         stage_write    [OUT_BANKS];
+  logic                         stage_rail     [OUT_BANKS];
+  logic        [OUT_WORD_W-1:0] stage_addr     [OUT_BANKS];
+  mrs_cplx16_t                  stage_wdata    [OUT_BANKS];
   logic        [ OUT_ROW_W-1:0] rd_row_q;
   logic        [    BANK_W-1:0] rd_swizzle_q;
   logic                         stage_buffer_q;
   logic                         stage_swap_q;
   logic        [ OUT_ROW_W-1:0] block_row_q;
-  logic        [    WORD_W-1:0] bank_rdata   [OUT_ROWS] [OUT_BANKS];
+  logic        [    WORD_W-1:0] bank_rdata     [ OUT_ROWS] [OUT_BANKS];
+  logic                         unused_slot;
 
   // 16-bit format. The bank of a sample is channel bits 2:0 XOR {Doppler MSB, bin, 0};
   // the four writes of a cycle and the eight reads of a cell then all fall in
@@ -71,8 +72,11 @@ module mrs_doppler_outbuf
   end
 
   assign write_addr = {bitrev6(wr_tau), wr_channel[PAIR_CH_W-1:BANK_W]};
-  assign read_row   = {rd_half, rd_cell[CELL_W-1-:SUB_W]};
-  assign read_addr  = {rd_cell[CELL_W-SUB_W-1:0], rd_group};
+
+  // The slot of a BFP channel selects nothing here
+  assign unused_slot = wr_channel[XFORM_W-1];
+  assign read_row = {rd_half, rd_cell[CELL_W-1-:SUB_W]};
+  assign read_addr = {rd_cell[CELL_W-SUB_W-1:0], rd_group};
 
   // BFP staging. Receiver x of Doppler bin d is in bank x[2:0] XOR {0, d[6], 0} at
   // word {x[3], d}: the two receivers and two rails of a write, and the eight
@@ -175,8 +179,9 @@ module mrs_doppler_outbuf
       rd_data[channel] = mrs_cplx16_t'(bank_rdata[rd_row_q][BANK_W'(channel)^rd_swizzle_q]);
     end
     for (int lane = 0; lane < ENC_LANES; lane++) begin
-      stage_rd_data[lane] = mrs_cplx16_t'(
-          bank_rdata[{stage_buffer_q, SUB_W'(0)}][BANK_W'(lane)^{1'b0, stage_swap_q, 1'b0}]);
+      stage_rd_data[lane] = mrs_cplx16_t'(bank_rdata[{
+        stage_buffer_q, SUB_W'(0)
+      }][BANK_W'(lane)^{1'b0, stage_swap_q, 1'b0}]);
     end
     for (int bank = 0; bank < OUT_BANKS; bank++) begin
       block_rd_data[bank*WORD_W+:WORD_W] = bank_rdata[block_row_q][bank];

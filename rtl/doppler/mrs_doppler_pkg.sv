@@ -13,7 +13,6 @@ package mrs_doppler_pkg;
   localparam int unsigned PAIR_SLOTS = 2;
   localparam int unsigned PAIR_CH = PAIR_SLOTS * N_RX;
   localparam int unsigned PAIR_CH_W = 5;
-  localparam int unsigned XFORM_W = 6;
   localparam int unsigned PAIR_W = 3;
   localparam int unsigned BLOCK_CNT_W = BLOCK_W + 1;
   localparam int unsigned TILE_SLOTS = 4;
@@ -42,11 +41,66 @@ package mrs_doppler_pkg;
   localparam int unsigned TILE_ADDR_W = $clog2(TILE_BANK_DEPTH);
   localparam int unsigned BEAT_CH = AXI_DATA_W / $bits(mrs_cplx16_t);
   localparam int unsigned OUT_BANKS = BEAT_CH;
-  localparam int unsigned OUT_BANK_DEPTH = LANES * FFT_POINTS * PAIR_CH / OUT_BANKS;
-  localparam int unsigned OUT_ADDR_W = $clog2(OUT_BANK_DEPTH);
+  localparam int unsigned QUAD_W = $clog2(TILE_QUADS);
+  localparam int unsigned XFORM_W = PAIR_CH_W + 1;
   localparam int unsigned CELL_W = 1 + DOPPLER_W;
   localparam int unsigned DRAIN_W = CELL_W + 2;
-  localparam int unsigned QUAD_W = $clog2(TILE_QUADS);
+
+  // FFT data with its saturation history
+  typedef struct packed {
+    logic                     sat;
+    logic signed [DATA_W-1:0] q;
+    logic signed [DATA_W-1:0] i;
+  } mrs_dsample_t;
+
+  typedef mrs_dsample_t [RAILS-1:0] mrs_drail_t;
+  typedef mrs_drail_t [LANES-1:0] mrs_dlane_t;
+
+  // Rotation factor, cos in re and -sin in im
+  typedef struct packed {
+    logic signed [ROT_W-1:0] im;
+    logic signed [ROT_W-1:0] re;
+  } mrs_rot_t;
+
+  // Transform descriptor from the feed to the output side
+  typedef struct packed {
+    logic               half;
+    logic [XFORM_W-1:0] channel;
+    logic               last;
+    logic [PHASE_W-1:0] phase_step;
+  } mrs_xform_t;
+
+  // Saturating clamp of a wide signed value
+  typedef struct packed {
+    logic                     clamped;
+    logic signed [DATA_W-1:0] value;
+  } mrs_clamp_t;
+
+  function automatic mrs_clamp_t clamp_data(input logic signed [47:0] value);
+    mrs_clamp_t result;
+    if (value > 48'sd524287) begin
+      result.clamped = 1'b1;
+      result.value   = DATA_W'(20'sd524287);
+    end else if (value < -48'sd524288) begin
+      result.clamped = 1'b1;
+      result.value   = DATA_W'(-20'sd524288);
+    end else begin
+      result.clamped = 1'b0;
+      result.value   = DATA_W'(value);
+    end
+    return result;
+  endfunction
+
+  // Bit-reversed six-bit index
+  function automatic logic [TAU_W-1:0] bitrev6(input logic [TAU_W-1:0] value);
+    logic [TAU_W-1:0] result;
+    for (int bit_index = 0; bit_index < TAU_W; bit_index++) begin
+      result[bit_index] = value[TAU_W-1-bit_index];
+    end
+    return result;
+  endfunction
+
+  // BFP format
   localparam int unsigned QUAD_RX = N_RX / TILE_QUADS;
 
   // Output macros: eight rows of eight banks, 256 words each. In the 16-bit format
@@ -71,56 +125,11 @@ package mrs_doppler_pkg;
 
   // Tile buffer word of a BFP block: four receivers with the block's scale
   typedef struct packed {
-    logic                     spare;
-    logic [BFP_FRAC_W-1:0]    frac;
-    logic [BFP_EXP_W-1:0]     exp;
-    mrs_bfp_mant_t [QUAD_RX-1:0]    mant;
+    logic                        spare;
+    logic [BFP_FRAC_W-1:0]       frac;
+    logic [BFP_EXP_W-1:0]        exp;
+    mrs_bfp_mant_t [QUAD_RX-1:0] mant;
   } mrs_bfp_quad_t;
-
-  // FFT data with its saturation history
-  typedef struct packed {
-    logic                     sat;
-    logic signed [DATA_W-1:0] q;
-    logic signed [DATA_W-1:0] i;
-  } mrs_dsample_t;
-
-  typedef mrs_dsample_t [RAILS-1:0] mrs_drail_t;
-  typedef mrs_drail_t [LANES-1:0] mrs_dlane_t;
-
-  // Rotation factor, cos in re and -sin in im
-  typedef struct packed {
-    logic signed [ROT_W-1:0] im;
-    logic signed [ROT_W-1:0] re;
-  } mrs_rot_t;
-
-  // Transform descriptor from the feed to the output side
-  typedef struct packed {
-    logic                 half;
-    logic [XFORM_W-1:0]   channel;
-    logic                 last;
-    logic [PHASE_W-1:0]   phase_step;
-  } mrs_xform_t;
-
-  // Saturating clamp of a wide signed value
-  typedef struct packed {
-    logic                     clamped;
-    logic signed [DATA_W-1:0] value;
-  } mrs_clamp_t;
-
-  function automatic mrs_clamp_t clamp_data(input logic signed [47:0] value);
-    mrs_clamp_t result;
-    if (value > 48'sd524287) begin
-      result.clamped = 1'b1;
-      result.value   = DATA_W'(20'sd524287);
-    end else if (value < -48'sd524288) begin
-      result.clamped = 1'b1;
-      result.value   = DATA_W'(-20'sd524288);
-    end else begin
-      result.clamped = 1'b0;
-      result.value   = DATA_W'(value);
-    end
-    return result;
-  endfunction
 
   // Region of a group position, counted from the pass's base modulo REGIONS
   function automatic logic [REGION_W-1:0] region_of(input logic [REGION_W-1:0] base,
@@ -141,15 +150,6 @@ package mrs_doppler_pkg;
       sum = sum - (REGION_W + 1)'(REGIONS);
     end
     return REGION_W'(sum);
-  endfunction
-
-  // Bit-reversed six-bit index
-  function automatic logic [TAU_W-1:0] bitrev6(input logic [TAU_W-1:0] value);
-    logic [TAU_W-1:0] result;
-    for (int bit_index = 0; bit_index < TAU_W; bit_index++) begin
-      result[bit_index] = value[TAU_W-1-bit_index];
-    end
-    return result;
   endfunction
 
 endpackage

@@ -21,11 +21,11 @@ module mrs_doppler_post
   input mrs_dlane_t             in_data,
 
   // Output buffer writes
-  output logic                        wr_valid,
-  output logic                        wr_half,
-  output logic        [  XFORM_W-1:0] wr_channel,
-  output logic        [    TAU_W-1:0] wr_tau,
-  output mrs_cplx16_t                 wr_data   [LANES][RAILS],
+  output logic                      wr_valid,
+  output logic                      wr_half,
+  output logic        [XFORM_W-1:0] wr_channel,
+  output logic        [  TAU_W-1:0] wr_tau,
+  output mrs_cplx16_t               wr_data   [LANES][RAILS],
 
   // Pass and saturation events
   output logic             pass_done,

@@ -53,46 +53,47 @@ module mrs_doppler_rd
     logic                 error;
   } check_t;
 
-  logic    [        BLOCK_W-1:0] block;
-  logic    [         PAIR_W-1:0] pair;
-  logic                          half;
-  logic                          last_pair;
-  logic                          finished;
-  logic                          req_sel;
-  logic                          req_open;
-  logic                          req_stalled;
-  logic    [      TILE_ID_W-1:0] next_slot;
-  logic    [      TILE_ID_W-1:0] upper_slot;
-  logic                          has_upper;
-  logic    [                1:0] need;
-  logic                          req_fire;
-  logic                          advance;
-  logic                          expect_room;
-  logic                          expect_valid;
-  logic                          expect_pop;
-  expect_t                       expect_in;
-  logic    [$bits(expect_t)-1:0] expect_bits;
-  expect_t                       expect_head;
-  logic    [   EXPECT_CNT_W-1:0] expect_count;
-  logic    [         BEAT_W-1:0] beat;
-  logic                          beat_error;
-  logic                          unused_expect;
-  mrs_bfp_block_t                beat_block;
-  mrs_bfp_quad_t [TILE_QUADS-1:0] beat_quads;
-  mrs_bfp_block_t                check_block;
-  check_t                        check_in;
-  logic                          check_ready;
-  logic                          check_valid;
-  logic                          check_format;
-  logic [$bits(check_t)-1:0]     check_bits;
-  check_t                        check_out;
-  mrs_cplx16_t [N_RX-1:0]        check_sample;
-  logic                          check_bad;
-  logic                          check_error_seen;
-  logic                          check_format_seen;
-  logic                          tile_done;
-  logic                          tile_both;
-  logic                          unused_check;
+  logic           [        BLOCK_W-1:0] block;
+  logic           [         PAIR_W-1:0] pair;
+  logic                                 half;
+  logic                                 last_pair;
+  logic                                 finished;
+  logic                                 req_sel;
+  logic                                 req_open;
+  logic                                 req_stalled;
+  logic           [      TILE_ID_W-1:0] next_slot;
+  logic           [      TILE_ID_W-1:0] upper_slot;
+  logic                                 has_upper;
+  logic           [                1:0] need;
+  logic                                 req_fire;
+  logic                                 advance;
+  logic                                 expect_room;
+  logic                                 expect_valid;
+  logic                                 expect_pop;
+  expect_t                              expect_in;
+  logic           [$bits(expect_t)-1:0] expect_bits;
+  expect_t                              expect_head;
+  logic           [   EXPECT_CNT_W-1:0] expect_count;
+  logic           [         BEAT_W-1:0] beat;
+  logic                                 beat_error;
+  logic                                 unused_expect;
+  mrs_bfp_block_t                       beat_block;
+  mrs_bfp_quad_t  [     TILE_QUADS-1:0] beat_quads;
+  mrs_bfp_block_t                       check_block;
+  check_t                               check_in;
+  logic                                 check_ready;
+  logic                                 check_valid;
+  logic                                 check_format;
+  logic           [ $bits(check_t)-1:0] check_bits;
+  check_t                               check_out;
+  mrs_cplx16_t    [           N_RX-1:0] check_sample;
+  logic                                 check_bad;
+  logic                                 check_error_seen;
+  logic                                 check_format_seen;
+  logic                                 tile_done;
+  logic                                 tile_both;
+  logic                                 unused_check;
+  logic                                 unused_reserved;
 
   mrs_doppler_pass_cnt u_pass (
     .clk     (clk),
@@ -200,12 +201,12 @@ module mrs_doppler_rd
 
   // Check the scale of every BFP beat with the shared decoder. Only its format flag
   // is used, so the mantissas are left out and synthesis drops the sample logic.
-  assign beat_block          = mrs_bfp_block_t'(tile_rd.data);
-  assign check_block         = '{mant: '0, reserved: '0, frac: beat_block.frac, exp: beat_block.exp};
-  assign check_in.last       = tile_rd.data_last;
-  assign check_in.slot       = expect_head.slot;
-  assign check_in.both       = expect_head.both;
-  assign check_in.error      = tile_rd.data_error;
+  assign beat_block     = mrs_bfp_block_t'(tile_rd.data);
+  assign check_block    = '{mant: '0, reserved: '0, frac: beat_block.frac, exp: beat_block.exp};
+  assign check_in.last  = tile_rd.data_last;
+  assign check_in.slot  = expect_head.slot;
+  assign check_in.both  = expect_head.both;
+  assign check_in.error = tile_rd.data_error;
 
   mrs_bfp_dec #(
     .TAG_W($bits(check_t))
@@ -225,6 +226,9 @@ module mrs_doppler_rd
 
   assign check_out    = check_t'(check_bits);
 
+  // Reserved bits are ignored on read
+  assign unused_reserved = ^beat_block.reserved;
+
   // Ready and samples watched by the checker only
   assign unused_check = check_ready ^ (^check_sample);
 
@@ -236,7 +240,7 @@ module mrs_doppler_rd
       check_error_seen  <= 1'b0;
       check_format_seen <= 1'b0;
     end else if (check_valid) begin
-      check_error_seen  <= !check_out.last && (check_error_seen || check_bad);
+      check_error_seen <= !check_out.last && (check_error_seen || check_bad);
       check_format_seen <= !check_out.last
                          && (check_format_seen || (check_format && !check_out.error));
     end
@@ -257,8 +261,7 @@ module mrs_doppler_rd
       loaded   <= !tile_done ? 2'd0 : (tile_both ? 2'd2 : 2'd1);
       if (bfp) begin
         read_error   <= tile_done && (check_error_seen || check_bad);
-        format_error <= tile_done
-                      && (check_format_seen || (check_format && !check_out.error));
+        format_error <= tile_done && (check_format_seen || (check_format && !check_out.error));
       end else begin
         read_error   <= expect_pop && (beat_error || tile_rd.data_error);
         format_error <= 1'b0;

@@ -37,7 +37,7 @@ module mrs_doppler_tilebuf
         logic [TILE_ADDR_W-1:0] addr;
 
         assign write = wr_valid && (wr_slot == TILE_ID_W'(slot)) && (wr_loop[LOOP_W-1] == 1'(rail));
-        assign read  = rd_en && (rd_slot == TILE_ID_W'(slot)) && (rd_quad == QUAD_W'(quad));
+        assign read = rd_en && (rd_slot == TILE_ID_W'(slot)) && (rd_quad == QUAD_W'(quad));
 
         always_comb begin
           if (write) begin

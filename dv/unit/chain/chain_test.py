@@ -13,6 +13,7 @@ import numpy as np
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "range_fft"))
 sys.path.insert(0, os.path.join(HERE, "..", "doppler"))
+import bfp_ref  # noqa: E402
 import doppler_model  # noqa: E402
 import range_fft_model  # noqa: E402
 from test_doppler import hann, parse_unit  # noqa: E402
@@ -62,8 +63,9 @@ def make_samples(rng, case):
     return re, im
 
 
-def model(case, re, im, range_window, doppler_window, steps):
-    """Doppler cube, map and saturation counts of the frame."""
+def model(case, re, im, range_window, doppler_window, steps, codec=None):
+    """Doppler cube, map and saturation counts of the frame. In the BFP format the
+    range cube passes through the reference encoder and decoder."""
     n_tx, n_loop, n_range = case["n_tx"], case["n_loop"], case["n_range"]
     blocks = n_range // 2
     rc = np.zeros((blocks, N_TX_MAX, N_LOOP_MAX, N_RX, 2, 2), dtype=np.int64)
@@ -76,6 +78,10 @@ def model(case, re, im, range_window, doppler_window, steps):
                 range_sat += int(sat)
                 rc[:, t, loop, x, :, 0] = out_re.reshape(blocks, 2)
                 rc[:, t, loop, x, :, 1] = out_im.reshape(blocks, 2)
+    if codec is not None:
+        words = codec.encode(rc[:, :n_tx, :n_loop].transpose(0, 1, 2, 4, 3, 5))
+        decoded, _ = codec.decode(words)
+        rc[:, :n_tx, :n_loop] = decoded.transpose(0, 1, 2, 4, 3, 5)
     cube, nci, doppler_sat = doppler_model.frame(rc, n_tx, n_loop, n_range, case["doppler_shift"],
                                                  doppler_window, steps, set())
     return cube, nci, range_sat, doppler_sat
@@ -83,6 +89,7 @@ def model(case, re, im, range_window, doppler_window, steps):
 
 def parse_output(path):
     units = {}
+    raw = {}
     nci = {}
     sat = None
     duplicates = 0
@@ -95,13 +102,14 @@ def parse_output(path):
                 key = (int(fields[1]), int(fields[2]), int(fields[3]))
                 duplicates += key in units
                 units[key] = parse_unit(fields[4:8])
+                raw[key] = fields[4:8]
             elif fields[0] == "NCI":
                 nci[int(fields[1])] = int(fields[2])
             elif fields[0] == "SAT":
                 sat = (int(fields[1]), int(fields[2]))
             else:
                 raise ValueError(f"unparsed line: {line.strip()}")
-    return units, nci, sat, duplicates
+    return units, raw, nci, sat, duplicates
 
 
 def run_case(args, case, seed):
@@ -126,10 +134,11 @@ def run_case(args, case, seed):
     command = [args.sim, f"+dir={work}", "+full", f"+receivers={N_RX}",
                f"+n_tx={case['n_tx']}", f"+n_loop={case['n_loop']}", f"+n_samp={case['n_samp']}",
                f"+n_range={case['n_range']}", f"+range_shift={case['range_shift']:x}",
-               f"+doppler_shift={case['doppler_shift']:x}", f"+table_set={table_set}"]
+               f"+doppler_shift={case['doppler_shift']:x}", f"+table_set={table_set}",
+               f"+bfp={int(case.get('bfp', False))}"]
     command += [f"+{key}={value}" for key, value in case.get("knobs", {}).items()]
     command += args.run_args.split()
-    print(f"chain_test: case {name}: {case['n_tx']} slots, {case['n_loop']} loops, "
+    print(f"chain_test: case {name}: {'BFP, ' if case.get('bfp') else ''}{case['n_tx']} slots, {case['n_loop']} loops, "
           f"{case['n_samp']} samples, {case['n_range']} range bins, RANGE_SHIFT 0x{case['range_shift']:02X}, "
           f"DOPPLER_SHIFT 0x{case['doppler_shift']:02X}, seed {seed}", flush=True)
     started = time.time()
@@ -146,10 +155,60 @@ def run_case(args, case, seed):
     out_path = os.path.join(work, "cube.txt")
     if not os.path.exists(out_path):
         return problems + ["no output from the testbench"]
-    units, nci, sat, duplicates = parse_output(out_path)
+    units, raw, nci, sat, duplicates = parse_output(out_path)
 
+    codec = bfp_ref.Codec(args.model) if case.get("bfp") else None
     cube, expected_nci, range_sat, doppler_sat = model(case, re, im, range_window, doppler_window,
-                                                       steps)
+                                                       steps, codec)
+    if codec is not None:
+        problems += check_bfp_units(case, raw, duplicates, cube, codec)
+        units = raw
+    else:
+        problems += check_units(case, units, duplicates, cube)
+    if nci != expected_nci:
+        wrong = [a for a in expected_nci if nci.get(a) != expected_nci[a]]
+        problems.append(f"map differs at {len(wrong)} of {len(expected_nci)} entries")
+    if sat is None:
+        problems.append("no saturation counts")
+    elif sat != (range_sat, doppler_sat):
+        problems.append(f"saturation events {sat}, expected {(range_sat, doppler_sat)}")
+    print(f"chain_test: case {name}: {len(units)} units, {len(nci)} map entries, "
+          f"{range_sat} range and {doppler_sat} Doppler saturation events expected")
+    return problems
+
+
+def check_bfp_units(case, raw, duplicates, cube, codec):
+    """Units of four blocks, slot 4q + j in beat j, zero blocks past N_tx."""
+    problems = []
+    n_tx, n_range = case["n_tx"], case["n_range"]
+    groups = (n_tx + 3) // 4
+    expected_units = {(r, d, q) for r in range(n_range) for d in range(128) for q in range(groups)}
+    if set(raw) != expected_units:
+        problems.append(f"unit set differs: {len(set(raw) - expected_units)} extra, "
+                        f"{len(expected_units - set(raw))} missing")
+    if duplicates:
+        problems.append(f"{duplicates} units written twice")
+    blocks = codec.encode(cube[:, :, :16 * n_tx].reshape(n_range, 128, n_tx, 16, 2))
+    zero = np.zeros(bfp_ref.BLOCK_WORDS, dtype=np.uint32)
+    mismatches = 0
+    for (r, d, q), beats in raw.items():
+        if (r, d, q) not in expected_units:
+            continue
+        for j, text in enumerate(beats):
+            t = 4 * q + j
+            expected = blocks[r, d, t] if t < n_tx else zero
+            if not np.array_equal(bfp_ref.from_hex(text), expected):
+                if mismatches < 3:
+                    problems.append(f"unit r={r} d={d} q={q} slot {t}: got {text} "
+                                    f"expected {bfp_ref.to_hex(expected)}")
+                mismatches += 1
+    if mismatches:
+        problems.append(f"{mismatches} blocks differ from the model")
+    return problems
+
+
+def check_units(case, units, duplicates, cube):
+    problems = []
     groups = (case["n_tx"] + 1) // 2
     expected_units = {(r, d, g) for r in range(case["n_range"]) for d in range(128) for g in range(groups)}
     if set(units) != expected_units:
@@ -170,15 +229,6 @@ def run_case(args, case, seed):
             mismatches += 1
     if mismatches:
         problems.append(f"{mismatches} of {len(units)} units differ from the model")
-    if nci != expected_nci:
-        wrong = [a for a in expected_nci if nci.get(a) != expected_nci[a]]
-        problems.append(f"map differs at {len(wrong)} of {len(expected_nci)} entries")
-    if sat is None:
-        problems.append("no saturation counts")
-    elif sat != (range_sat, doppler_sat):
-        problems.append(f"saturation events {sat}, expected {(range_sat, doppler_sat)}")
-    print(f"chain_test: case {name}: {len(units)} units, {len(nci)} map entries, "
-          f"{range_sat} range and {doppler_sat} Doppler saturation events expected")
     return problems
 
 
@@ -190,6 +240,8 @@ def main():
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--run-args", default="")
     parser.add_argument("--only")
+    parser.add_argument("--model", default="build/top/libmrs_model.so",
+                        help="reference model with the BFP encoder and decoder")
     args = parser.parse_args()
     args.sim = os.path.abspath(args.sim)
     args.work = os.path.abspath(args.work)

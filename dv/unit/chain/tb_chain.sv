@@ -80,6 +80,7 @@ module tb_chain;
   int           n_samp;
   int           n_range;
   int           receivers;
+  int           bfp;
 
   // Input lines of the first receivers, in (slot, loop, receiver, sample) order
   logic  [31:0] samples     [MAX_SAMPLES];
@@ -197,6 +198,7 @@ module tb_chain;
     n_samp = knob("n_samp", N_SAMP_MAX);
     n_range = knob("n_range", N_RANGE_MAX);
     receivers = knob("receivers", 1);
+    bfp = knob("bfp", 0);
     table_set = knob("table_set", 0);
     if (!$value$plusargs("range_shift=%h", range_shift)) range_shift = 'hFE;
     if (!$value$plusargs("doppler_shift=%h", doppler_shift)) doppler_shift = 'h3F;
@@ -241,12 +243,15 @@ module tb_chain;
     cfg.ctx[0].range_shift = 8'(range_shift);
     cfg.ctx[0].doppler_shift = 7'(doppler_shift);
     cfg.ctx[0].table_set = 1'(table_set);
+    cfg.ctx[0].cube_bfp = (bfp != 0);
+    u_mem.slot_bfp[0] = (bfp != 0);
+    u_mem.slot_loops[0] = n_loop;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
     write_tables({dir, "/tables.txt"});
-    $display("tb_chain: streaming a frame of %0d slots, %0d loops, %0d samples, %0d range bins",
-             n_tx, n_loop, n_samp, n_range);
+    $display("tb_chain: streaming a %s frame of %0d slots, %0d loops, %0d samples, %0d range bins",
+             bfp != 0 ? "BFP" : "16-bit", n_tx, n_loop, n_samp, n_range);
     stream_frame();
     waited = 0;
     while (!acq.done && waited < TIMEOUT) begin

@@ -23,7 +23,8 @@ sqnr: $(CHAIN_SIM)
 	@echo "== chain: SQNR of a full-scale tone"
 	$(PYTHON) dv/unit/chain/sqnr.py --sim $(CHAIN_SIM) --work $(CHAIN_BUILD)/run --run-args "$(VL_RUN)"
 
-test-chain: $(CHAIN_SIM)
+# BFP cases take their expected blocks from the reference model's encoder and decoder
+test-chain: $(CHAIN_SIM) $(BUILD)/top/libmrs_model.so
 	@echo "== chain: unit test"
 	$(PYTHON) dv/unit/chain/chain_test.py --sim $(CHAIN_SIM) --work $(CHAIN_BUILD)/test \
-	  --cases dv/tests/cases/chain.json --run-args "$(VL_RUN)"
+	  --cases dv/tests/cases/chain.json --run-args "$(VL_RUN)" --model $(BUILD)/top/libmrs_model.so

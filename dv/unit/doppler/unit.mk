@@ -39,3 +39,9 @@ doppler-rate-bfp: $(DOPPLER_SIM)
 	@echo "== doppler: BFP cycles per 4,096 samples, one read and one write beat per cycle"
 	$(PYTHON) dv/unit/doppler/test_doppler.py --sim $(DOPPLER_SIM) --work $(DOPPLER_BUILD)/rate \
 	  --rate --format bfp --bus split --seed $(SEED) --run-args "$(VL_RUN)"
+
+# Lint of the unit and its checker in their place in the top
+.PHONY: lint-doppler
+
+lint-doppler:
+	$(call lint_unit,doppler)
