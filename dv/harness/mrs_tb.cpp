@@ -45,10 +45,10 @@ std::string describe_entry(const uint32_t *words) {
   } else if (kind == 2) {
     std::snprintf(text, sizeof text,
                   "summary frame %u seq %u records %u total %u drops %u failed %u requests %u "
-                  "flags 0x%02x range_sat %u doppler_sat %u read_errors %u",
+                  "flags 0x%03x range_sat %u doppler_sat %u read_errors %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 44, 32),
                   entry_field(words, 63, 48), entry_field(words, 79, 64), entry_field(words, 95, 80),
-                  entry_field(words, 108, 96), entry_field(words, 119, 112),
+                  entry_field(words, 108, 96), entry_field(words, 120, 112),
                   entry_field(words, 143, 128), entry_field(words, 159, 144),
                   entry_field(words, 175, 160));
   } else {
@@ -122,21 +122,36 @@ bool Scene::load(const std::string &dir) {
 // Memory
 
 void Memory::write(uint64_t addr, const uint8_t *data, uint64_t bytes, const uint8_t *strobe) {
-  for (uint64_t k = 0; k < bytes; k++) {
-    if (strobe && !strobe[k]) continue;
+  uint64_t k = 0;
+  while (k < bytes) {
+    const uint64_t offset = (addr + k) & 0xFFF;
+    const uint64_t chunk = std::min<uint64_t>(bytes - k, 4096 - offset);
     auto &page = pages_[(addr + k) >> 12];
     if (!page) {
       page = std::make_unique<std::array<uint8_t, 4096>>();
       page->fill(0);
     }
-    (*page)[(addr + k) & 0xFFF] = data[k];
+    if (strobe) {
+      for (uint64_t n = 0; n < chunk; n++)
+        if (strobe[k + n]) (*page)[offset + n] = data[k + n];
+    } else {
+      std::memcpy(page->data() + offset, data + k, chunk);
+    }
+    k += chunk;
   }
 }
 
 void Memory::read(uint64_t addr, uint8_t *data, uint64_t bytes) const {
-  for (uint64_t k = 0; k < bytes; k++) {
+  uint64_t k = 0;
+  while (k < bytes) {
+    const uint64_t offset = (addr + k) & 0xFFF;
+    const uint64_t chunk = std::min<uint64_t>(bytes - k, 4096 - offset);
     auto found = pages_.find((addr + k) >> 12);
-    data[k] = found == pages_.end() ? 0 : (*found->second)[(addr + k) & 0xFFF];
+    if (found == pages_.end())
+      std::memset(data + k, 0, chunk);
+    else
+      std::memcpy(data + k, found->second->data() + offset, chunk);
+    k += chunk;
   }
 }
 
@@ -186,11 +201,12 @@ void Testbench::note_fields(const uint32_t *words, const uint32_t *expected) {
       {"frame/seq", 28, 0},  {"range", 39, 32},     {"doppler", 46, 40},   {"count", 49, 48},
       {"flags.edge", 56, 56}, {"flags.read_error", 57, 57}, {"flags.requested", 58, 58},
       {"flags.capped", 59, 59}, {"flags.sat", 60, 60}, {"flags.tile", 61, 61},
+      {"flags.format", 62, 62},
       {"az_index", 71, 64},  {"az_frac", 79, 72},   {"az_index2", 87, 80}, {"el_beam", 98, 96},
       {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144}};
   static const Field summary[] = {
       {"frame/seq", 28, 0},  {"records", 44, 32},  {"total", 63, 48},      {"drops", 79, 64},
-      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 119, 112},
+      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 120, 112},
       {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160}};
   const bool is_record = (expected[0] >> 30) == 1;
   const Field *fields = is_record ? record : summary;
@@ -221,6 +237,35 @@ void Testbench::add_region(uint64_t lo, uint64_t hi, uint32_t kind, uint32_t res
     mrs_model_error_range(model_, lo, hi, kind & 3);
   else
     mrs_model_protect_range(model_, lo, hi);
+}
+
+// Reads of [lo, hi) come back with a BFP exponent of 15 in every beat, in the
+// model as here
+void Testbench::add_corrupt_range(uint64_t lo, uint64_t hi) {
+  regions_.push_back({lo, hi, 8, 0});
+  mrs_model_corrupt_range(model_, lo, hi);
+}
+
+void Testbench::corrupt_beats(uint64_t addr, uint8_t *data, uint32_t beats) const {
+  for (const Region &region : regions_) {
+    if (region.kind != 8) continue;
+    for (uint32_t k = 0; k < beats; k++) {
+      const uint64_t beat = addr + uint64_t(k) * 32;
+      if (beat >= region.lo && beat < region.hi) data[k * 32] |= 0x0F;
+    }
+  }
+}
+
+// Random bytes in this memory and in the model's image alike
+void Testbench::fill_random(uint64_t addr, uint64_t bytes, uint64_t seed) {
+  std::mt19937_64 random(seed);
+  std::vector<uint8_t> data(bytes);
+  for (uint64_t k = 0; k + 8 <= bytes; k += 8) {
+    const uint64_t word = random();
+    std::memcpy(&data[k], &word, 8);
+  }
+  memory_.write(addr, data.data(), bytes);
+  mrs_model_mem_write(model_, addr, data.data(), bytes);
 }
 
 void Testbench::clear_error_regions() {
@@ -378,10 +423,90 @@ void Testbench::check_request(const char *channel, uint64_t addr, uint32_t id, u
     fail(text);
   }
   const bool id_ok = write ? (id == 0 || id == 2 || id == 4) : (id == 1 || id == 3);
-  if (!id_ok || (id != 3 && len + 1 != kBurstBeats[id]) || (id == 3 && len + 1 > 24)) {
+  const bool length_ok = write ? len + 1 == kBurstBeats[id] : read_length(addr, id, len + 1);
+  if (!id_ok || !length_ok) {
     std::snprintf(text, sizeof text, "%s id %u: %u beats is not a transfer of that client",
                   channel, id, len + 1);
     fail(text);
+  }
+}
+
+// Configurations of the recent frames whose cube buffers hold addr, newest
+// first. The model admits a frame when its first beat is accepted, which can be
+// before the previous frame of that slot has finished its snapshot reads, so a
+// read may belong to either of the last two frames of the slot.
+std::vector<std::array<uint32_t, MRS_CFG_WORDS>> Testbench::buffer_contexts(uint64_t addr) const {
+  std::vector<std::array<uint32_t, MRS_CFG_WORDS>> found;
+  const uint32_t count = mrs_model_frame_count(model_);
+  for (uint32_t back = 1; back <= 4 && back <= count; back++) {
+    const uint32_t frame = count - back;
+    std::array<uint32_t, MRS_CFG_WORDS> cfg{};
+    if (!mrs_model_frame_config(model_, frame, cfg.data())) continue;
+    const uint32_t slot = frame & 1;
+    auto base = [&](int lo) {
+      return (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u);
+    };
+    const uint64_t rc = base(slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+    const uint64_t dc = base(slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+    if ((addr >= rc && addr < rc + MRS_CUBE_BYTES) || (addr >= dc && addr < dc + MRS_CUBE_BYTES))
+      found.push_back(cfg);
+  }
+  return found;
+}
+
+// Length of a tile or snapshot read, which passes when it suits the format
+// and geometry of any recent frame of the buffer. Without one, the 16-bit
+// lengths apply.
+bool Testbench::read_length(uint64_t addr, uint32_t id, uint32_t beats) const {
+  auto contexts = buffer_contexts(addr);
+  if (contexts.empty()) contexts.emplace_back();
+  for (const auto &cfg : contexts) {
+    if (!(cfg[MRS_CFG_CUBE_FORMAT] & 1)) {
+      if (id == 1 ? beats == kBurstBeats[1] : beats <= kBurstBeats[3]) return true;
+      continue;
+    }
+    const int lo = id == 1 ? MRS_CFG_RC_BASE0_LO : MRS_CFG_DC_BASE0_LO;
+    const uint64_t base0 = (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u);
+    const uint64_t base1 = (uint64_t(cfg[lo + 3] & 0xFF) << 32) | (cfg[lo + 2] & 0xFFFFF000u);
+    const uint64_t base = (addr >= base0 && addr < base0 + MRS_CUBE_BYTES) ? base0 : base1;
+    const uint64_t offset = addr - base;
+    if (id == 1) {
+      // Bursts of 32 loops, one 4 KB page each
+      const uint32_t n_loop = cfg[MRS_CFG_N_LOOP];
+      const uint32_t first = uint32_t((offset % 16384) / 4096) * 32;
+      if (offset % 4096 == 0 && first < n_loop &&
+          beats == 4 * std::min<uint32_t>(32, n_loop - first))
+        return true;
+    } else {
+      // One snapshot of ceil(N_tx / 4) groups, split at a 4 KB boundary
+      const uint64_t snap_bytes = 128 * ((cfg[MRS_CFG_N_TX] + 3) / 4);
+      const uint64_t start = offset - offset % 384;
+      const uint64_t page_end = (((base + start) | 0xFFF) + 1) - base;
+      if (offset == start && beats * 32ull == std::min(start + snap_bytes, page_end) - start)
+        return true;
+      if (offset != start && (addr & 0xFFF) == 0 && beats * 32ull == start + snap_bytes - offset)
+        return true;
+    }
+  }
+  return false;
+}
+
+// Exponents of BFP cube writes, and the rules every written block keeps
+void Testbench::count_exponents(uint64_t addr, uint32_t id, const uint8_t *data, uint32_t beats) {
+  if (id != 0 && id != 2) return;
+  const auto contexts = buffer_contexts(addr);
+  if (contexts.empty() || !(contexts.front()[MRS_CFG_CUBE_FORMAT] & 1)) return;
+  for (uint32_t k = 0; k < beats; k++) {
+    uint32_t header;
+    std::memcpy(&header, data + 32 * k, 4);
+    bfp_exponents_[header & 0xF]++;
+    if ((header & 0xF) > 9 || (header >> 7) != 0) {
+      char text[160];
+      std::snprintf(text, sizeof text,
+                    "BFP block written at 0x%" PRIx64 " (id %u) with exponent %u and reserved 0x%x",
+                    addr + 32 * k, id, header & 0xF, header >> 7);
+      fail(text);
+    }
   }
 }
 
@@ -607,6 +732,7 @@ void Testbench::sample() {
     burst.resp = region_resp(burst.addr, bytes, 1);
     burst.data.resize(bytes);
     memory_.read(burst.addr, burst.data.data(), bytes);
+    corrupt_beats(burst.addr, burst.data.data(), burst.len + 1);
     const uint64_t due = std::max<uint64_t>(time_ + latency(), r_last_time_[burst.id] + 1);
     r_last_time_[burst.id] = due;
     burst.time = due;
@@ -678,7 +804,10 @@ void Testbench::complete_writes() {
     const uint32_t resp = region_resp(burst.addr, bytes, 2);
     if (!resp && !protected_range(burst.addr, bytes))
       memory_.write(burst.addr, data.data(), bytes, strobe.data());
-    if (!zero_strobes && !burst.old_epoch) memory_writes_after_reset++;
+    if (!zero_strobes && !burst.old_epoch) {
+      memory_writes_after_reset++;
+      count_exponents(burst.addr, burst.id, data.data(), beats);
+    }
 
     // A failed ring write is checked here, since memory will not hold it
     if (burst.ring_index >= 0 && resp) {
@@ -751,6 +880,7 @@ void Testbench::reset_begin(bool axi_too, bool block_too) {
   ring_writes_issued_ = ring_responses_ = 0;
   ring_failed_.clear();
   ring_tail_ = ring_head_seen_ = 0;
+  entries_.clear();
 }
 
 // The block enters reset in the cycle after a reset input is first low, so the
@@ -962,6 +1092,9 @@ void Testbench::consume() {
       if (identity) fail("failed ring entry " + std::to_string(k) + " accepted by its numbers");
       continue;
     }
+    Entry entry{k, {}};
+    std::memcpy(entry.words.data(), words, 32);
+    entries_.push_back(entry);
     if (std::memcmp(words, expected, 32) != 0) {
       note_fields(words, expected);
       fail("ring entry " + std::to_string(k) + ": " + describe_entry(words) + "\n    model: " +
@@ -989,6 +1122,7 @@ void Testbench::check_cubes(uint32_t frame) {
   const uint32_t n_tx = cfg[MRS_CFG_N_TX], n_loop = cfg[MRS_CFG_N_LOOP];
   const uint32_t n_range = cfg[MRS_CFG_N_RANGE];
   uint32_t mismatches = 0, units = 0;
+  const bool bfp = cfg[MRS_CFG_CUBE_FORMAT] & 1;
   uint8_t got[128], expected[128];
   auto compare = [&](uint64_t addr, const char *cube) {
     units++;
@@ -1001,24 +1135,42 @@ void Testbench::check_cubes(uint32_t frame) {
         std::memcpy(&g, got + 4 * s, 4);
         std::memcpy(&e, expected + 4 * s, 4);
         if (g != e) {
-          std::snprintf(text, sizeof text,
-                        "frame %u %s unit at 0x%" PRIx64 " sample %d: 0x%08x, model 0x%08x",
-                        frame, cube, addr, s, g, e);
+          if (bfp)
+            std::snprintf(text, sizeof text,
+                          "frame %u %s unit at 0x%" PRIx64 " beat %d word %d: 0x%08x, model 0x%08x",
+                          frame, cube, addr, s / 8, s % 8, g, e);
+          else
+            std::snprintf(text, sizeof text,
+                          "frame %u %s unit at 0x%" PRIx64 " sample %d: 0x%08x, model 0x%08x",
+                          frame, cube, addr, s, g, e);
           fail(text);
           break;
         }
       }
     }
   };
-  for (uint32_t b = 0; b < n_range / 2; b++)
-    for (uint32_t t = 0; t < n_tx; t++)
-      for (uint32_t l = 0; l < n_loop; l++)
-        compare(rc_base + ((uint64_t(b) * 12 + t) * 128 + l) * 128, "range cube");
-  for (uint32_t r = 0; r < n_range; r++)
-    for (uint32_t d = 0; d < 128; d++)
-      for (uint32_t g = 0; g < (n_tx + 1) / 2; g++)
-        compare(dc_base + ((uint64_t(r) * 128 + d) * 192 + 32 * g) * 4, "Doppler cube");
-  std::printf("  frame %u cubes: %u units compared, %u differ\n", frame, units, mismatches);
+  if (bfp) {
+    // Units of slot pairs and of groups of four slots, in the first half of each buffer
+    for (uint32_t b = 0; b < n_range / 2; b++)
+      for (uint32_t p = 0; p < (n_tx + 1) / 2; p++)
+        for (uint32_t l = 0; l < n_loop; l++)
+          compare(rc_base + ((uint64_t(b) * 6 + p) * 128 + l) * 128, "BFP range cube");
+    for (uint32_t r = 0; r < n_range; r++)
+      for (uint32_t d = 0; d < 128; d++)
+        for (uint32_t q = 0; q < (n_tx + 3) / 4; q++)
+          compare(dc_base + (uint64_t(r) * 128 + d) * 384 + 128 * q, "BFP Doppler cube");
+  } else {
+    for (uint32_t b = 0; b < n_range / 2; b++)
+      for (uint32_t t = 0; t < n_tx; t++)
+        for (uint32_t l = 0; l < n_loop; l++)
+          compare(rc_base + ((uint64_t(b) * 12 + t) * 128 + l) * 128, "range cube");
+    for (uint32_t r = 0; r < n_range; r++)
+      for (uint32_t d = 0; d < 128; d++)
+        for (uint32_t g = 0; g < (n_tx + 1) / 2; g++)
+          compare(dc_base + ((uint64_t(r) * 128 + d) * 192 + 32 * g) * 4, "Doppler cube");
+  }
+  std::printf("  frame %u %s cubes: %u units compared, %u differ\n", frame,
+              bfp ? "BFP" : "16-bit", units, mismatches);
 }
 
 void Testbench::check_registers_against_model(const std::vector<uint32_t> &addrs) {

@@ -52,8 +52,14 @@ class Memory {
 
 struct Region {
   uint64_t lo, hi;
-  uint32_t kind;  // 1 read error, 2 write error, 4 write protect
+  uint32_t kind;  // 1 read error, 2 write error, 4 write protect, 8 corrupt exponent
   uint32_t resp;  // 2 SLVERR, 3 DECERR
+};
+
+// Ring entry as the consumer took it from memory
+struct Entry {
+  uint32_t index;
+  std::array<uint32_t, 8> words;
 };
 
 struct Settings {
@@ -69,6 +75,7 @@ struct Settings {
   uint64_t watchdog = 400000;
   uint64_t progress = 0;
   bool cube_check = false;
+  bool random_fill = false;
 };
 
 class Testbench {
@@ -106,14 +113,18 @@ class Testbench {
 
   // Memory
   void add_region(uint64_t lo, uint64_t hi, uint32_t kind, uint32_t resp = 2);
+  void add_corrupt_range(uint64_t lo, uint64_t hi);
   void clear_error_regions();
+  void fill_random(uint64_t addr, uint64_t bytes, uint64_t seed);
   Memory &memory() { return memory_; }
+  const std::array<uint64_t, 16> &bfp_exponents() const { return bfp_exponents_; }
 
   // Ring consumer and checks
   void consume();
   uint32_t frames_done() const { return frames_done_; }
   uint32_t records_checked() const { return records_checked_; }
   uint32_t entries_consumed() const { return ring_tail_; }
+  const std::vector<Entry> &entries() const { return entries_; }
   bool ring_idle() const;
   void check_cubes(uint32_t frame);
   void check_registers_against_model(const std::vector<uint32_t> &addrs);
@@ -170,6 +181,10 @@ class Testbench {
   void sample();
   void check_request(const char *channel, uint64_t addr, uint32_t id, uint32_t len,
                      uint32_t size, uint32_t burst, bool write);
+  bool read_length(uint64_t addr, uint32_t id, uint32_t beats) const;
+  std::vector<std::array<uint32_t, MRS_CFG_WORDS>> buffer_contexts(uint64_t addr) const;
+  void count_exponents(uint64_t addr, uint32_t id, const uint8_t *data, uint32_t beats);
+  void corrupt_beats(uint64_t addr, uint8_t *data, uint32_t beats) const;
   void accept_aw();
   void accept_w();
   void accept_ar();
@@ -236,6 +251,7 @@ class Testbench {
   uint32_t reads_outstanding_ = 0, writes_outstanding_ = 0;
   int64_t w_beats_owed_ = 0;
   std::vector<std::pair<uint64_t, uint64_t>> writes_in_flight_;
+  std::array<uint64_t, 16> bfp_exponents_{};
 
   // Ring
   uint64_t ring_base_ = 0;
@@ -248,6 +264,7 @@ class Testbench {
   uint32_t ring_head_seen_ = 0;
   uint32_t frames_done_ = 0;
   uint32_t records_checked_ = 0;
+  std::vector<Entry> entries_;
   bool in_consume_ = false;
   uint64_t next_consume_ = 0;
 };
