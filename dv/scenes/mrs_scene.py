@@ -24,7 +24,7 @@ CFG_OFFSETS = {
     "dml_req_cap": 0x134, "intf_ctrl": 0x138, "intf_threshold": 0x13C,
     "rc_base0_lo": 0x140, "rc_base0_hi": 0x144, "rc_base1_lo": 0x148,
     "rc_base1_hi": 0x14C, "dc_base0_lo": 0x150, "dc_base0_hi": 0x154,
-    "dc_base1_lo": 0x158, "dc_base1_hi": 0x15C,
+    "dc_base1_lo": 0x158, "dc_base1_hi": 0x15C, "cube_format": 0x160,
 }
 
 CFG_DEFAULTS = {
@@ -34,7 +34,7 @@ CFG_DEFAULTS = {
     "dml_req_cap": 2048, "intf_ctrl": 0, "intf_threshold": 0xFFFFFFFF,
     "rc_base0_lo": 0x10000000, "rc_base0_hi": 0, "rc_base1_lo": 0x12000000,
     "rc_base1_hi": 0, "dc_base0_lo": 0x14000000, "dc_base0_hi": 0,
-    "dc_base1_lo": 0x16000000, "dc_base1_hi": 0,
+    "dc_base1_lo": 0x16000000, "dc_base1_hi": 0, "cube_format": 0,
 }
 
 
@@ -314,11 +314,15 @@ def generate(case, out_dir):
         merged.update(spec)
         configs.append(config_words(merged))
 
-    # Configurations and tables
+    # Configurations and tables. CUBE_FORMAT is written only by cases that set
+    # it, so the older cases keep their register writes.
+    formats = any("cube_format" in spec for spec in case["configs"])
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
         for index, cfg in enumerate(configs):
             handle.write("config %d\n" % index)
             for key, offset in CFG_OFFSETS.items():
+                if key == "cube_format" and not formats:
+                    continue
                 handle.write("%03x %08x\n" % (offset, cfg[key] & 0xFFFFFFFF))
     with open(os.path.join(out_dir, "tables.txt"), "w") as handle:
         for index, spec in enumerate(case.get("table_sets", [{}])):
