@@ -1,6 +1,7 @@
 // Motueka-RSP top-level tests
 
 #include <algorithm>
+#include <array>
 #include <cinttypes>
 #include <cstdio>
 #include <cstdlib>
@@ -8,6 +9,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "mrs_tb.h"
 
@@ -19,7 +21,8 @@ using mrs_tb::Testbench;
 namespace {
 
 const uint64_t kRingBase = 0x20000000;
-uint32_t reset_cases = 5;
+const uint32_t kId = 0x4D520101;
+std::vector<uint32_t> reset_list;
 const uint32_t kStatusModelMask = 0x183;
 
 std::string plusarg(int argc, char **argv, const std::string &name, const std::string &fallback) {
@@ -84,7 +87,8 @@ void quiet_checks(Testbench &tb) {
       {MRS_REG_CNT_FRAMES, MRS_REG_CNT_ABORTS, MRS_REG_CNT_DISCARD, MRS_REG_CNT_INTERFERENCE,
        MRS_REG_CNT_LINES, MRS_REG_CNT_RANGE_SAT, MRS_REG_CNT_DOPPLER_SAT,
        MRS_REG_CNT_RING_ERRORS, MRS_REG_CNT_SNAP_ERRORS, MRS_REG_CNT_FRAMES_DONE,
-       MRS_REG_CLIP_FLAGS, MRS_REG_ERR_STATUS, MRS_REG_FRAME_NEXT, MRS_REG_RING_HEAD});
+       MRS_REG_CNT_FORMAT_ERRORS, MRS_REG_CLIP_FLAGS, MRS_REG_ERR_STATUS, MRS_REG_FRAME_NEXT,
+       MRS_REG_RING_HEAD});
   const uint32_t status = tb.apb_read(MRS_REG_STATUS, 0);
   const uint32_t expected = mrs_model_register(tb.model(), MRS_REG_STATUS);
   check(tb, (status & kStatusModelMask) == (expected & kStatusModelMask) && !(status & 0x3C),
@@ -102,6 +106,77 @@ void ring_totals(Testbench &tb) {
         std::to_string(tb.entries_consumed()) + " of " + std::to_string(entries) +
             " ring entries consumed");
   std::printf("  %u records matched the model bit for bit\n", tb.records_checked());
+}
+
+// Configuration image of a scene configuration
+std::array<uint32_t, MRS_CFG_WORDS> scene_config(const Scene &scene, uint32_t index) {
+  std::array<uint32_t, MRS_CFG_WORDS> cfg{};
+  for (const auto &entry : scene.configs.at(index)) {
+    const uint32_t word = (entry.first - MRS_REG_CFG_BASE) / 4;
+    if (word < MRS_CFG_WORDS) cfg[word] = entry.second;
+  }
+  return cfg;
+}
+
+uint64_t cfg_base(const std::array<uint32_t, MRS_CFG_WORDS> &cfg, int lo) {
+  return (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u);
+}
+
+bool frame_bfp(Testbench &tb, uint32_t frame) {
+  uint32_t cfg[MRS_CFG_WORDS] = {};
+  return mrs_model_frame_config(tb.model(), frame, cfg) && (cfg[MRS_CFG_CUBE_FORMAT] & 1);
+}
+
+// Fill every cube buffer that the scene names with random bytes
+void fill_buffers(Testbench &tb, const Scene &scene, uint64_t seed) {
+  std::vector<uint64_t> bases;
+  for (uint32_t index = 0; index < scene.configs.size(); index++) {
+    const auto cfg = scene_config(scene, index);
+    for (int lo : {MRS_CFG_RC_BASE0_LO, MRS_CFG_RC_BASE1_LO, MRS_CFG_DC_BASE0_LO,
+                   MRS_CFG_DC_BASE1_LO}) {
+      const uint64_t base = cfg_base(cfg, lo);
+      if (std::find(bases.begin(), bases.end(), base) == bases.end()) bases.push_back(base);
+    }
+  }
+  for (size_t k = 0; k < bases.size(); k++)
+    tb.fill_random(bases[k], MRS_CUBE_BYTES, seed * 1000003 + k);
+  std::printf("random fill: %zu cube buffers of %u bytes\n", bases.size(), MRS_CUBE_BYTES);
+}
+
+// Ring entries of one frame as the consumer took them
+struct FrameEntries {
+  std::vector<std::array<uint32_t, 8>> records;
+  bool summary = false;
+  uint32_t summary_flags = 0;
+};
+
+uint32_t record_range(const std::array<uint32_t, 8> &words) { return words[1] & 0xFF; }
+uint32_t record_flags(const std::array<uint32_t, 8> &words) { return (words[1] >> 24) & 0xFF; }
+
+FrameEntries frame_entries(const Testbench &tb, uint32_t frame) {
+  FrameEntries result;
+  for (const auto &entry : tb.entries()) {
+    if ((entry.words[0] & 0xFFFF) != frame) continue;
+    if ((entry.words[0] >> 30) == 1) result.records.push_back(entry.words);
+    if ((entry.words[0] >> 30) == 2) {
+      result.summary = true;
+      result.summary_flags = (entry.words[3] >> 16) & 0x1FF;
+    }
+  }
+  return result;
+}
+
+// Exponents of the BFP cube writes so far
+void report_exponents(Testbench &tb, bool every_value) {
+  std::string text;
+  bool all = true;
+  for (uint32_t e = 0; e < 16; e++) {
+    const uint64_t count = tb.bfp_exponents()[e];
+    if (count) text += " " + std::to_string(e) + ":" + std::to_string(count);
+    if (e <= 9 && !count) all = false;
+  }
+  std::printf("BFP blocks written by exponent:%s\n", text.empty() ? " none" : text.c_str());
+  if (every_value) check(tb, all, "every exponent from 0 to 9 written in a BFP cube");
 }
 
 // Tests
@@ -131,19 +206,21 @@ void register_checks(Testbench &tb) {
                                  MRS_REG_COAL_COUNT,  MRS_REG_COAL_TIMEOUT, MRS_REG_RING_BASE_LO,
                                  MRS_REG_RING_BASE_HI, MRS_REG_RING_SIZE,   MRS_REG_RING_HEAD,
                                  MRS_REG_RING_TAIL,   MRS_REG_TBL_SEL,      MRS_REG_TBL_INDEX,
-                                 MRS_REG_TBL_DATA,    MRS_REG_CNT_FRAMES,   MRS_REG_CLIP_FLAGS};
+                                 MRS_REG_TBL_DATA,    MRS_REG_CNT_FRAMES,   MRS_REG_CLIP_FLAGS,
+                                 MRS_REG_CNT_FORMAT_ERRORS};
   for (uint32_t k = 0; k < MRS_CFG_WORDS; k++) addrs.push_back(MRS_REG_CFG_BASE + 4 * k);
   tb.check_registers_against_model(addrs);
   check(tb, (tb.apb_read(MRS_REG_STATUS, 0) & 0xFFFFFE7F) == 0, "STATUS idle after reset");
 
   // Unmapped and read-only addresses give PSLVERR and change nothing
-  for (uint32_t addr : {0x044u, 0x0B0u, 0x160u, 0x200u, 0xFFFCu}) {
+  for (uint32_t addr : {0x044u, 0x0B4u, 0x164u, 0x200u, 0xFFFCu}) {
     tb.apb_read(addr, 1);
     tb.apb_write(addr, 0xFFFFFFFF, 1);
   }
   tb.apb_write(MRS_REG_ID, 0, 1);
   tb.apb_write(MRS_REG_RING_HEAD, 5, 1);
   tb.apb_write(MRS_REG_CNT_LINES, 5, 1);
+  tb.apb_write(MRS_REG_CNT_FORMAT_ERRORS, 5, 1);
 
   // Byte strobes and unused bits
   tb.apb_write(MRS_REG_CFG_BASE + 4 * MRS_CFG_CFAR_SCALE, 0xFFFF1234, 0, 0x1);
@@ -332,13 +409,18 @@ void test_resets(Testbench &tb, const Scene &scene) {
                         {"both resets, ring writes in flight", true, true, 1},
                         {"rst_n during the later stages", true, false, 0},
                         {"rst_n with ring writes in flight", true, false, 1}};
-  const uint32_t count = std::min<uint32_t>(reset_cases, sizeof cases / sizeof cases[0]);
-  for (uint32_t index = 0; index < count; index++) {
+  bool first = true;
+  for (uint32_t index : reset_list) {
+    if (index >= sizeof cases / sizeof cases[0]) {
+      tb.fail("no reset case " + std::to_string(index));
+      continue;
+    }
     const Case &item = cases[index];
     std::printf("reset case: %s\n", item.name);
 
     // The large tables loaded after the previous case's reset are still valid
-    bring_up(tb, scene, 8, 0, true, index == 0);
+    bring_up(tb, scene, 8, 0, true, first);
+    first = false;
     stream_frame(tb, scene, 0);
     stream_frame(tb, scene, 1);
     if (item.delay > 1) {
@@ -373,16 +455,16 @@ void test_resets(Testbench &tb, const Scene &scene) {
     tb.settings().stream_gap = 0;
     tb.queue_beats(std::vector<Beat>(1, stray));
     tb.first_beat_after_reset = 0;
-    const uint64_t first = tb.now();
+    const uint64_t start = tb.now();
     const uint32_t id = tb.apb_read(MRS_REG_ID, 0);
     tb.settings().stream_gap = gap;
-    check(tb, id == 0x4D520100 && tb.now() == first + 3,
+    check(tb, id == kId && tb.now() == start + 3,
           "ID read set up in the first cycle with the resets high completes " +
-              std::to_string(tb.now() - first) + " cycles later");
+              std::to_string(tb.now() - start) + " cycles later");
     tb.run_until([&] { return tb.stream_idle(); }, 1000, "stray beat taken");
-    check(tb, tb.first_beat_after_reset == first + 2,
+    check(tb, tb.first_beat_after_reset == start + 2,
           "stream beat presented then is taken " +
-              std::to_string(tb.first_beat_after_reset - first) + " cycles later");
+              std::to_string(tb.first_beat_after_reset - start) + " cycles later");
 
     // A good frame afterwards, checked against the model
     const uint32_t done = tb.frames_done();
@@ -393,6 +475,230 @@ void test_resets(Testbench &tb, const Scene &scene) {
     ring_totals(tb);
     quiet_checks(tb);
   }
+}
+
+// BFP frames of several slot counts in turn over random buffers. Each frame
+// has its own configuration and tables, loaded into the set that its
+// configuration names once the frame before it is done.
+void test_bfp_geometry(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  bring_up(tb, scene, 10);
+  for (uint32_t k = 0; k < frames; k++) {
+    const uint32_t index = scene.frames[k].config;
+    const auto cfg = scene_config(scene, index);
+    if (k > 0) {
+      wait_frames(tb, k, 20000000);
+      drain_ring(tb);
+      load_small_tables(tb, scene, index, cfg[MRS_CFG_TABLE_SET] & 1);
+      tb.write_config(scene.configs.at(index));
+      tb.commit(0);
+    }
+    std::printf("frame %u: %s, N_tx %u, N_l %u, N_s %u, N_r %u\n", k,
+                (cfg[MRS_CFG_CUBE_FORMAT] & 1) ? "BFP" : "16-bit", cfg[MRS_CFG_N_TX],
+                cfg[MRS_CFG_N_LOOP], cfg[MRS_CFG_N_SAMP], cfg[MRS_CFG_N_RANGE]);
+    stream_frame(tb, scene, k);
+  }
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+
+  for (uint32_t k = 0; k < frames; k++) {
+    const bool expected = scene_config(scene, scene.frames[k].config)[MRS_CFG_CUBE_FORMAT] & 1;
+    const FrameEntries entries = frame_entries(tb, k);
+    check(tb, entries.summary && frame_bfp(tb, k) == expected,
+          "frame " + std::to_string(k) + " in the " + (expected ? "BFP" : "16-bit") +
+              " format, " + std::to_string(entries.records.size()) + " records");
+  }
+  ring_totals(tb);
+  check(tb, tb.records_checked() > 0, "records were produced");
+  report_exponents(tb, true);
+  quiet_checks(tb);
+}
+
+// Frames back to back that change format while the previous frame is in its
+// angle stage. Each frame's configuration is committed once the frame before
+// it has been admitted and the set is no longer armed.
+void test_bfp_switch(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  bring_up(tb, scene, 12);
+  for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
+  uint32_t committed = scene.frames[0].config, next = 1;
+  bool with_acquisition = false, with_doppler = false;
+  uint64_t next_poll = 0;
+  tb.run_until(
+      [&] {
+        if (next < frames && mrs_model_frame_count(tb.model()) >= next &&
+            !(tb.apb_read(MRS_REG_STATUS) & 2)) {
+          const uint32_t index = scene.frames[next].config;
+          if (index != committed) {
+            std::printf("configuration %u committed for frame %u\n", index, next);
+            tb.write_config(scene.configs.at(index));
+            tb.commit(0);
+            committed = index;
+          }
+          next++;
+        }
+
+        // Angle stage of one slot while the other slot acquires or runs Doppler
+        // in the other format
+        if (tb.now() >= next_poll) {
+          next_poll = tb.now() + 64;
+          const uint32_t before = tb.apb_read(MRS_REG_FRAME_NEXT);
+          const uint32_t status = tb.apb_read(MRS_REG_STATUS);
+          const uint32_t after = tb.apb_read(MRS_REG_FRAME_NEXT);
+          if (before == after && before >= 2) {
+            const uint32_t newest = before - 1;
+            for (uint32_t angle = 0; angle < 2; angle++) {
+              const uint32_t other = 1 - angle;
+              if (((status >> (20 + 2 * angle)) & 3) != 3) continue;
+              const uint32_t angle_frame = (newest & 1) == angle ? newest : newest - 1;
+              const uint32_t other_frame = (newest & 1) == other ? newest : newest - 1;
+              if (frame_bfp(tb, angle_frame) == frame_bfp(tb, other_frame)) continue;
+              const uint32_t rc_owner = (status >> (16 + 2 * other)) & 3;
+              const uint32_t dc_owner = (status >> (20 + 2 * other)) & 3;
+              if (rc_owner == 1 && !with_acquisition)
+                std::printf("  frame %u acquires while frame %u in the other format is in its angle stage\n",
+                            other_frame, angle_frame);
+              if ((rc_owner == 2 || dc_owner == 2) && !with_doppler)
+                std::printf("  frame %u in Doppler while frame %u in the other format is in its angle stage\n",
+                            other_frame, angle_frame);
+              with_acquisition = with_acquisition || rc_owner == 1;
+              with_doppler = with_doppler || rc_owner == 2 || dc_owner == 2;
+            }
+          }
+        }
+        return tb.frames_done() >= frames;
+      },
+      40000000, "back-to-back frames");
+  drain_ring(tb);
+
+  std::string formats;
+  bool as_scene = true;
+  for (uint32_t k = 0; k < frames; k++) {
+    const bool expected = scene_config(scene, scene.frames[k].config)[MRS_CFG_CUBE_FORMAT] & 1;
+    as_scene = as_scene && frame_bfp(tb, k) == expected;
+    formats += std::string(k ? ", " : "") + (frame_bfp(tb, k) ? "BFP" : "16-bit");
+  }
+  check(tb, as_scene, "frame formats " + formats);
+  check(tb, with_acquisition, "an angle stage overlapped the acquisition of a frame in the other format");
+  check(tb, with_doppler, "an angle stage overlapped the Doppler stage of a frame in the other format");
+  ring_totals(tb);
+  check(tb, tb.records_checked() > 0, "records were produced");
+  report_exponents(tb, false);
+  quiet_checks(tb);
+}
+
+// Read errors and format errors of BFP frames, one kind per frame, then a clean
+// frame. Frames run one at a time, so each frame's ranges are set up while the
+// block is idle.
+void test_bfp_errors(Testbench &tb, const Scene &scene) {
+  const auto cfg = scene_config(scene, 0);
+  const uint64_t rc0 = cfg_base(cfg, MRS_CFG_RC_BASE0_LO);
+  const uint64_t dc1 = cfg_base(cfg, MRS_CFG_DC_BASE1_LO);
+  const uint64_t range_bytes = 128 * 384;
+  auto tile = [&](uint32_t b, uint32_t p) { return rc0 + (uint64_t(b) * 6 + p) * 16384; };
+
+  struct Case {
+    const char *name;
+    uint32_t err_bits;        // ERR_STATUS bits that must be set
+    uint32_t summary_flags;   // summary flags 1, 7 and 8 as expected
+    uint32_t record_flags;    // record flags that every record carries
+    std::vector<uint32_t> snap_ranges;  // range bins whose snapshots fail
+    bool snap_format;         // the failed snapshots are format errors
+  };
+  const Case cases[] = {
+      {"tile read answered with SLVERR", 1u << MRS_ERR_TILE_READ, 0x002, 1u << 5, {}, false},
+      {"snapshot read answered with SLVERR", 1u << MRS_ERR_SNAP_READ, 0x080, 0, {5}, false},
+      {"tile with exponents above 9 in two of its bursts",
+       (1u << MRS_ERR_TILE_READ) | (1u << MRS_ERR_FORMAT), 0x102, 1u << 5, {}, false},
+      {"snapshots with exponents above 9", (1u << MRS_ERR_SNAP_READ) | (1u << MRS_ERR_FORMAT),
+       0x180, 0, {9, 13}, true},
+      {"no error", 0, 0, 0, {}, false}};
+  const uint32_t count = std::min<uint32_t>(5, static_cast<uint32_t>(scene.frames.size()));
+  bring_up(tb, scene, 10);
+
+  for (uint32_t k = 0; k < count; k++) {
+    const Case &item = cases[k];
+    std::printf("frame %u: %s\n", k, item.name);
+
+    // Set up this frame's ranges
+    tb.clear_error_regions();
+    if (k == 0) tb.add_region(tile(1, 0), tile(1, 0) + 16384, 1, 2);
+    if (k == 1) tb.add_region(dc1 + 5 * range_bytes, dc1 + 6 * range_bytes, 1, 2);
+    if (k == 2) {
+      const uint64_t early = tile(2, 1) + 3 * 128 + 32, late = tile(2, 1) + 33 * 128 + 64;
+      tb.add_corrupt_range(early, early + 32);
+      tb.add_corrupt_range(late, late + 32);
+    }
+    if (k == 3) {
+      // Every block at range 9, and only the block of slot 5 at range 13
+      tb.add_corrupt_range(dc1 + 9 * range_bytes, dc1 + 10 * range_bytes);
+      for (uint64_t d = 0; d < 128; d++) {
+        const uint64_t block = dc1 + 13 * range_bytes + d * 384 + 128 + 32;
+        tb.add_corrupt_range(block, block + 32);
+      }
+    }
+
+    const uint32_t snap_before = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS);
+    const uint32_t format_before = tb.apb_read_checked(MRS_REG_CNT_FORMAT_ERRORS);
+    stream_frame(tb, scene, k);
+    wait_frames(tb, k + 1, 20000000);
+    drain_ring(tb);
+
+    // Registers against the model and the specification
+    const uint32_t err = tb.apb_read_checked(MRS_REG_ERR_STATUS);
+    const uint32_t watched = (1u << MRS_ERR_TILE_READ) | (1u << MRS_ERR_SNAP_READ) |
+                             (1u << MRS_ERR_FORMAT);
+    char text[160];
+    std::snprintf(text, sizeof text, "ERR_STATUS 0x%03x, tile, snapshot and format bits 0x%03x", err,
+                  item.err_bits);
+    check(tb, (err & watched) == item.err_bits, text);
+    tb.apb_write(MRS_REG_ERR_STATUS, err, 0);
+    const uint32_t snap_errors = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS) - snap_before;
+    const uint32_t format_errors = tb.apb_read_checked(MRS_REG_CNT_FORMAT_ERRORS) - format_before;
+
+    // Flags of the records and of the summary
+    const FrameEntries entries = frame_entries(tb, k);
+    uint32_t flagged = 0, format_flagged = 0, stray = 0, missing = 0;
+    std::map<uint32_t, uint32_t> at_range;
+    for (const auto &words : entries.records) {
+      const uint32_t flags = record_flags(words);
+      const bool read_error = flags & 2, format_error = flags & 0x40;
+      const bool failing = std::count(item.snap_ranges.begin(), item.snap_ranges.end(),
+                                      record_range(words)) > 0;
+      flagged += read_error;
+      format_flagged += format_error;
+      if ((flags & item.record_flags) != item.record_flags) missing++;
+      if ((flags & 0x20) && !(item.record_flags & 0x20)) stray++;
+      if (failing) {
+        at_range[record_range(words)]++;
+        if (!read_error || format_error != item.snap_format) missing++;
+      } else if (read_error || format_error) {
+        stray++;
+      }
+    }
+    std::printf("  %zu records, %u with a snapshot read error, %u with a format error; "
+                "summary flags 0x%03x\n",
+                entries.records.size(), flagged, format_flagged, entries.summary_flags);
+    check(tb, entries.summary, "frame completed with a summary");
+    check(tb, !entries.records.empty(), "records were produced");
+    check(tb, missing == 0 && stray == 0,
+          "record flags as the case sets them (" + std::to_string(missing) + " missing, " +
+              std::to_string(stray) + " unexpected)");
+    check(tb, (entries.summary_flags & 0x182) == item.summary_flags,
+          "summary tile, snapshot and format flags");
+    for (uint32_t range : item.snap_ranges)
+      check(tb, at_range[range] > 0, std::to_string(at_range[range]) + " records at range " +
+                                         std::to_string(range) + " with a failed snapshot");
+    check(tb, snap_errors == flagged,
+          "CNT_SNAP_ERRORS counted " + std::to_string(snap_errors) + " failed snapshots");
+    const uint32_t expected_format = k == 2 ? 1 : format_flagged;
+    check(tb, format_errors == expected_format,
+          "CNT_FORMAT_ERRORS counted " + std::to_string(format_errors) + " transfers, expected " +
+              std::to_string(expected_format));
+  }
+  tb.clear_error_regions();
+  ring_totals(tb);
+  quiet_checks(tb);
 }
 
 // The stream runs through a reset and software configures late
@@ -422,6 +728,33 @@ void test_late_config(Testbench &tb, const Scene &scene) {
   quiet_checks(tb);
 }
 
+// BFP image of a range cube written in the 16-bit layout, with zero blocks for
+// the missing slot of an odd N_tx
+std::vector<uint8_t> bfp_range_cube(const std::vector<uint8_t> &cube, const uint32_t *cfg) {
+  const uint32_t n_tx = cfg[MRS_CFG_N_TX], n_loop = cfg[MRS_CFG_N_LOOP];
+  const uint32_t n_range = cfg[MRS_CFG_N_RANGE];
+  std::vector<uint8_t> out(MRS_CUBE_BYTES / 2, 0);
+  int16_t i[MRS_N_RX], q[MRS_N_RX];
+  uint32_t block[MRS_BFP_BLOCK_WORDS];
+  for (uint32_t b = 0; b < n_range / 2; b++)
+    for (uint32_t p = 0; p < (n_tx + 1) / 2; p++)
+      for (uint32_t l = 0; l < n_loop; l++)
+        for (uint32_t j = 0; j < 4; j++) {
+          const uint32_t t = 2 * p + (j >> 1), bin = j & 1;
+          if (t >= n_tx) continue;
+          const uint64_t unit = ((uint64_t(b) * 12 + t) * 128 + l) * 128;
+          for (uint32_t x = 0; x < MRS_N_RX; x++) {
+            uint32_t word;
+            std::memcpy(&word, &cube[unit + (x * 2 + bin) * 4], 4);
+            i[x] = static_cast<int16_t>(word & 0xFFFF);
+            q[x] = static_cast<int16_t>(word >> 16);
+          }
+          mrs_bfp_encode(i, q, block);
+          std::memcpy(&out[((uint64_t(b) * 6 + p) * 128 + l) * 128 + 32 * j], block, 32);
+        }
+  return out;
+}
+
 // One frame from a preloaded range cube: the latency runs and the list overflow
 enum class Preloaded { latency, latency_cap, overflow };
 
@@ -438,8 +771,13 @@ void test_preloaded(Testbench &tb, const Scene &scene, const std::string &dir, P
     return;
   }
   std::vector<uint8_t> cube(MRS_CUBE_BYTES);
-  const size_t got = std::fread(cube.data(), 1, cube.size(), file);
+  size_t got = std::fread(cube.data(), 1, cube.size(), file);
   std::fclose(file);
+  if (cfg[MRS_CFG_CUBE_FORMAT] & 1) {
+    cube = bfp_range_cube(cube, cfg);
+    got = cube.size();
+    std::printf("range cube encoded in the BFP format\n");
+  }
   tb.memory().write(rc0, cube.data(), got);
   mrs_model_mem_write(tb.model(), rc0, cube.data(), got);
   tb.add_region(rc0, rc0 + MRS_CUBE_BYTES, 4);
@@ -503,9 +841,21 @@ int main(int argc, char **argv) {
   const std::string coverage = plusarg(argc, argv, "coverage", "");
   Settings settings;
   settings.cube_check = plusarg(argc, argv, "cube_check", "0") == "1";
+  settings.random_fill = plusarg(argc, argv, "random_fill", "0") == "1";
   settings.watchdog = std::stoull(plusarg(argc, argv, "watchdog", "400000"));
   settings.progress = std::stoull(plusarg(argc, argv, "progress", "0"));
-  reset_cases = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "reset_cases", "6")));
+  const uint32_t reset_cases = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "reset_cases", "6")));
+  for (uint32_t k = 0; k < reset_cases; k++) reset_list.push_back(k);
+  const std::string reset_names = plusarg(argc, argv, "reset_list", "");
+  if (!reset_names.empty()) {
+    reset_list.clear();
+    size_t start = 0;
+    while (start < reset_names.size()) {
+      const size_t comma = std::min(reset_names.find(',', start), reset_names.size());
+      reset_list.push_back(static_cast<uint32_t>(std::stoul(reset_names.substr(start, comma - start))));
+      start = comma + 1;
+    }
+  }
   if (plusarg(argc, argv, "fast_memory", "0") == "1") {
     settings.aw_ready = settings.w_ready = settings.ar_ready = 1.0;
     settings.r_gap = settings.stream_gap = 0.0;
@@ -518,17 +868,20 @@ int main(int argc, char **argv) {
     return 1;
   }
   Testbench tb(argc, argv, seed, settings, coverage);
+  if (settings.random_fill) fill_buffers(tb, scene, seed);
 
   static const std::map<std::string, std::function<void(Testbench &, const Scene &)>> tests = {
       {"frames", test_frames},         {"geometry", test_geometry}, {"aborts", test_aborts},
       {"errors", test_errors},         {"ring_full", test_ring_full}, {"stall", test_stall},
       {"resets", test_resets},         {"late_config", test_late_config},
+      {"bfp_geometry", test_bfp_geometry}, {"bfp_switch", test_bfp_switch},
+      {"bfp_errors", test_bfp_errors},   {"resets_bfp", test_resets},
   };
-  if (test == "latency") {
+  if (test == "latency" || test == "latency_bfp") {
     test_preloaded(tb, scene, dir, Preloaded::latency);
-  } else if (test == "latency_cap") {
+  } else if (test == "latency_cap" || test == "latency_cap_bfp") {
     test_preloaded(tb, scene, dir, Preloaded::latency_cap);
-  } else if (test == "overflow") {
+  } else if (test == "overflow" || test == "overflow_bfp") {
     test_preloaded(tb, scene, dir, Preloaded::overflow);
   } else if (tests.count(test)) {
     tests.at(test)(tb, scene);

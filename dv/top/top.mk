@@ -116,3 +116,32 @@ top-latency latency: top-build $(TOP_SCENES)/latency/scene.txt
 # Full-size latency run with list overflow and the two-target request cap reached, outside CI
 top-latency_cap latency-cap: top-build $(TOP_SCENES)/latency_cap/scene.txt
 	$(call top_run,latency_cap,latency_cap,+watchdog=2000000 +progress=1000000)
+
+# Block-floating-point cube format. The CI tests fill the cube buffers with
+# random bytes first, so a read of a block that the frame did not write shows
+# up as a difference or a format error
+TOP_BFP_CI_TESTS := bfp_geometry bfp_switch bfp_errors resets_bfp
+TOP_CI_TESTS     += $(TOP_BFP_CI_TESTS)
+TOP_TESTS        += $(addprefix top-,$(TOP_BFP_CI_TESTS))
+
+TOP_ARGS_bfp_geometry := +cube_check=1 +random_fill=1
+TOP_ARGS_bfp_switch   := +cube_check=1 +random_fill=1
+TOP_ARGS_bfp_errors   := +random_fill=1
+TOP_ARGS_resets_bfp   := +reset_list=0,4 +random_fill=1
+
+.PHONY: $(addprefix top-,$(TOP_BFP_CI_TESTS)) top-overflow_bfp top-latency_bfp latency-bfp
+.PHONY: top-latency_cap_bfp latency-cap-bfp
+
+$(addprefix top-,$(TOP_BFP_CI_TESTS)): top-%: top-build $(TOP_SCENES)/%/scene.txt
+	$(call top_run,$*,$*,$(TOP_ARGS_$*))
+
+# List overflow from a preloaded range cube in the BFP format
+top-overflow_bfp: top-build $(TOP_SCENES)/overflow_bfp/scene.txt
+	$(call top_run,overflow_bfp,overflow_bfp,+watchdog=1000000)
+
+# Full-size latency runs in the BFP format, outside CI
+top-latency_bfp latency-bfp: top-build $(TOP_SCENES)/latency_bfp/scene.txt
+	$(call top_run,latency_bfp,latency_bfp,+watchdog=2000000)
+
+top-latency_cap_bfp latency-cap-bfp: top-build $(TOP_SCENES)/latency_cap_bfp/scene.txt
+	$(call top_run,latency_cap_bfp,latency_cap_bfp,+watchdog=2000000 +progress=1000000)
