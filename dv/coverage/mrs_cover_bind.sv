@@ -1,7 +1,10 @@
 // Cover point binds
 
 bind mrs_top mrs_top_cover #(
-  .AXI_ID_W(mrs_pkg::AXI_ID_W)
+  .AXI_ID_W  (mrs_pkg::AXI_ID_W),
+  .AXI_ADDR_W(mrs_pkg::AXI_ADDR_W),
+  .BASE_LSB  (mrs_pkg::BASE_LSB),
+  .CUBE_BYTES(mrs_pkg::CUBE_BYTES)
 ) u_top_cover (
   .clk          (clk),
   .rst_n        (rst_n),
@@ -9,7 +12,12 @@ bind mrs_top mrs_top_cover #(
   .s_axis_tvalid(s_axis_tvalid),
   .m_axi_awvalid(m_axi_awvalid),
   .m_axi_awready(m_axi_awready),
+  .m_axi_awid   (m_axi_awid),
+  .m_axi_awaddr (m_axi_awaddr),
   .m_axi_wvalid (m_axi_wvalid),
+  .m_axi_wready (m_axi_wready),
+  .m_axi_wexp   (m_axi_wdata[3:0]),
+  .m_axi_wlast  (m_axi_wlast),
   .m_axi_bvalid (m_axi_bvalid),
   .m_axi_bready (m_axi_bready),
   .m_axi_arvalid(m_axi_arvalid),
@@ -18,7 +26,16 @@ bind mrs_top mrs_top_cover #(
   .m_axi_rready (m_axi_rready),
   .m_axi_rid    (m_axi_rid),
   .m_axi_rresp  (m_axi_rresp),
-  .m_axi_rlast  (m_axi_rlast)
+  .m_axi_rlast  (m_axi_rlast),
+  .admit        (acq.req && acq.grant),
+  .admit_slot   (acq.slot),
+  .ctx_bfp      ({cfg.ctx[1].cube_bfp, cfg.ctx[0].cube_bfp}),
+  .slot_busy    ({(cfg.rc_owner[1] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[1] != mrs_pkg::OWNER_FREE),
+                  (cfg.rc_owner[0] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[0] != mrs_pkg::OWNER_FREE)}),
+  .rc_base      ('{cfg.ctx[0].rc_base0, cfg.ctx[1].rc_base1}),
+  .dc_base      ('{cfg.ctx[0].dc_base0, cfg.ctx[1].dc_base1}),
+  .tile_format_error(evt.tile_format_error),
+  .snap_format_error(evt.snap_format_error)
 );
 
 bind mrs_ingest_rx mrs_ingest_cover u_cover (
