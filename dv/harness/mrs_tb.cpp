@@ -322,8 +322,10 @@ void Testbench::cycle() {
                     burst.id, burst.addr, burst.len + 1);
       waiting += text;
     }
-    fail("watchdog: no progress at the ports for " + std::to_string(settings_.watchdog) +
-         " cycles" + state + waiting);
+    // Print the watchdog whatever the number of earlier errors
+    errors_++;
+    std::printf("ERROR at cycle %" PRIu64 ": watchdog: no progress at the ports for %" PRIu64
+                " cycles%s%s\n", time_, settings_.watchdog, state, waiting.c_str());
     std::printf("0 passed, 1 failed\n");
     std::exit(1);
   }

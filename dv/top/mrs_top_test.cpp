@@ -515,8 +515,10 @@ void test_bfp_geometry(Testbench &tb, const Scene &scene) {
 }
 
 // Frames back to back that change format while the previous frame is in its
-// angle stage. Each frame's configuration is committed once the frame before
-// it has been admitted and the set is no longer armed.
+// angle stage. The configuration of frame k is committed after the block has
+// admitted frame k - 1 and before the frame start of k is accepted. A frame
+// start that waits for its slot is admitted by the model when it is accepted,
+// but by the block later, so a commit in between would reach different frames.
 void test_bfp_switch(Testbench &tb, const Scene &scene) {
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
   bring_up(tb, scene, 12);
@@ -526,8 +528,11 @@ void test_bfp_switch(Testbench &tb, const Scene &scene) {
   uint64_t next_poll = 0;
   tb.run_until(
       [&] {
-        if (next < frames && mrs_model_frame_count(tb.model()) >= next &&
-            !(tb.apb_read(MRS_REG_STATUS) & 2)) {
+        if (next < frames && mrs_model_frame_count(tb.model()) > next) {
+          tb.fail("frame " + std::to_string(next) + " started before its configuration was committed");
+          next++;
+        } else if (next < frames && mrs_model_frame_count(tb.model()) == next &&
+                   tb.apb_read(MRS_REG_FRAME_NEXT) >= next && !(tb.apb_read(MRS_REG_STATUS) & 2)) {
           const uint32_t index = scene.frames[next].config;
           if (index != committed) {
             std::printf("configuration %u committed for frame %u\n", index, next);
