@@ -433,23 +433,35 @@ void Testbench::check_request(const char *channel, uint64_t addr, uint32_t id, u
   }
 }
 
+// Slot and configuration of the last four frames that the model admitted
+std::vector<Testbench::Context> Testbench::recent_contexts() const {
+  std::vector<Context> recent;
+  const uint32_t count = mrs_model_frame_count(model_);
+  for (uint32_t back = 1; back <= 4 && back <= count; back++) {
+    Context context;
+    context.slot = (count - back) & 1;
+    if (mrs_model_frame_config(model_, count - back, context.cfg.data()))
+      recent.push_back(context);
+  }
+  return recent;
+}
+
 // Configurations of the recent frames whose cube buffers hold addr, newest
 // first. The model admits a frame when its first beat is accepted, which can be
 // before the previous frame of that slot has finished its snapshot reads, so a
-// read may belong to either of the last two frames of the slot.
+// read may belong to either of the last two frames of the slot. While the port
+// guard drains after a reset, the frames from before the reset count too.
 std::vector<std::array<uint32_t, MRS_CFG_WORDS>> Testbench::buffer_contexts(uint64_t addr) const {
   std::vector<std::array<uint32_t, MRS_CFG_WORDS>> found;
-  const uint32_t count = mrs_model_frame_count(model_);
-  for (uint32_t back = 1; back <= 4 && back <= count; back++) {
-    const uint32_t frame = count - back;
-    std::array<uint32_t, MRS_CFG_WORDS> cfg{};
-    if (!mrs_model_frame_config(model_, frame, cfg.data())) continue;
-    const uint32_t slot = frame & 1;
+  std::vector<Context> candidates = recent_contexts();
+  if (drain_) candidates.insert(candidates.end(), epoch_contexts_.begin(), epoch_contexts_.end());
+  for (const Context &context : candidates) {
+    const auto &cfg = context.cfg;
     auto base = [&](int lo) {
       return (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u);
     };
-    const uint64_t rc = base(slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
-    const uint64_t dc = base(slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+    const uint64_t rc = base(context.slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+    const uint64_t dc = base(context.slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
     if ((addr >= rc && addr < rc + MRS_CUBE_BYTES) || (addr >= dc && addr < dc + MRS_CUBE_BYTES))
       found.push_back(cfg);
   }
@@ -888,6 +900,7 @@ void Testbench::reset_begin(bool axi_too, bool block_too) {
 // The block enters reset in the cycle after a reset input is first low, so the
 // model and the register copies kept here are cleared at the end of that cycle
 void Testbench::reset_model() {
+  epoch_contexts_ = recent_contexts();
   mrs_model_reset(model_);
   commit_seen = false;
   irq_enable_ = 0;

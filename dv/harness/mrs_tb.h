@@ -182,6 +182,11 @@ class Testbench {
   void check_request(const char *channel, uint64_t addr, uint32_t id, uint32_t len,
                      uint32_t size, uint32_t burst, bool write);
   bool read_length(uint64_t addr, uint32_t id, uint32_t beats) const;
+  struct Context {
+    uint32_t slot = 0;
+    std::array<uint32_t, MRS_CFG_WORDS> cfg{};
+  };
+  std::vector<Context> recent_contexts() const;
   std::vector<std::array<uint32_t, MRS_CFG_WORDS>> buffer_contexts(uint64_t addr) const;
   void count_exponents(uint64_t addr, uint32_t id, const uint8_t *data, uint32_t beats);
   void corrupt_beats(uint64_t addr, uint8_t *data, uint32_t beats) const;
@@ -252,6 +257,7 @@ class Testbench {
   int64_t w_beats_owed_ = 0;
   std::vector<std::pair<uint64_t, uint64_t>> writes_in_flight_;
   std::array<uint64_t, 16> bfp_exponents_{};
+  std::vector<Context> epoch_contexts_;
 
   // Ring
   uint64_t ring_base_ = 0;
