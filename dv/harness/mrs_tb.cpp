@@ -505,11 +505,15 @@ bool Testbench::read_length(uint64_t addr, uint32_t id, uint32_t beats) const {
   return false;
 }
 
-// Exponents of BFP cube writes, and the rules every written block keeps
+// Exponents of BFP cube writes, and the rules every written block keeps. A
+// Doppler-cube write can come from either of the last two frames of its slot,
+// so a write is taken only when every such frame is in the BFP format.
 void Testbench::count_exponents(uint64_t addr, uint32_t id, const uint8_t *data, uint32_t beats) {
   if (id != 0 && id != 2) return;
   const auto contexts = buffer_contexts(addr);
-  if (contexts.empty() || !(contexts.front()[MRS_CFG_CUBE_FORMAT] & 1)) return;
+  if (contexts.empty()) return;
+  for (const auto &cfg : contexts)
+    if (!(cfg[MRS_CFG_CUBE_FORMAT] & 1)) return;
   for (uint32_t k = 0; k < beats; k++) {
     uint32_t header;
     std::memcpy(&header, data + 32 * k, 4);
