@@ -99,7 +99,9 @@ For a component ``c`` and its decoded value ``x``, ``|x - c| <= s / 2`` when
 the decoded value is also rounded to an integer. Saturation only moves ``x``
 towards ``c``. No 7-bit mantissa can reach the 70 dB chain SQNR of the 16-bit
 format, so for the BFP format the specification's limit is 38 dB, the worst
-case over tone amplitude, phase and bin offset under the shipped windows.
+case over tone amplitude, phase and bin offset under the shipped windows. The
+SQNR is defined as for the 16-bit format, per channel over its whole
+256 x 128 map, and the worst channel counts.
 
 Encoder and decoder blocks
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -123,19 +125,19 @@ follows ``out_ready`` in the same cycle through one gate.
      - Cycles from the last beat to ``out_valid``
    * - 1
      - 16
-     - 24
+     - 23
    * - 2
      - 8
-     - 16
+     - 15
    * - 4
      - 4
-     - 12
+     - 11
    * - 8
      - 2
-     - 10
+     - 9
    * - 16
      - 1
-     - 9
+     - 8
 
 The decoder takes one block per cycle and presents the 16 receivers two
 cycles later. It raises ``out_format_error`` with zero samples for an exponent

@@ -27,8 +27,12 @@ module mrs_bfp_enc
   localparam int unsigned PART_W = T_W + BFP_RECIP_W / 2 + 1;
   localparam int unsigned MANT_WIDE_W = PART_W + 1 - (BFP_RECIP_SHIFT - BFP_RECIP_W / 2);
 
+  // The peak search stops three levels down, and the merge stage does the rest
+  localparam int unsigned CUT = (COMPONENTS > 8) ? COMPONENTS / 8 : 1;
+  localparam int unsigned CUT_NODES = 2 * CUT - 1;
+
   // Advances from the last beat of a block to the read of its first beat
-  localparam int unsigned PICK_STAGES = 5;
+  localparam int unsigned PICK_STAGES = 4;
 
   // The store holds enough blocks that no beat is overwritten before its read
   localparam int unsigned BLOCKS = 1 + (PICK_STAGES + BEATS - 2) / BEATS;
@@ -41,21 +45,23 @@ module mrs_bfp_enc
   logic                            in_first;
   logic                            in_last;
   logic          [      PTR_W-1:0] wr_ptr;
-  mrs_cplx16_t   [      LANES-1:0] store       [DEPTH];
+  mrs_cplx16_t   [      LANES-1:0] store       [        DEPTH];
 
   logic                            take_valid;
   logic                            take_first;
   logic                            take_last;
   mrs_cplx16_t   [      LANES-1:0] take_sample;
   logic          [      TAG_W-1:0] take_tag;
-  logic signed   [   SAMPLE_W-1:0] tree_high   [NODES];
-  logic signed   [   SAMPLE_W-1:0] tree_low    [NODES];
+  logic signed   [   SAMPLE_W-1:0] tree_high   [CUT-1:NODES-1];
+  logic signed   [   SAMPLE_W-1:0] tree_low    [CUT-1:NODES-1];
 
   logic                            peak_valid;
   logic                            peak_first;
   logic                            peak_last;
-  logic signed   [   SAMPLE_W-1:0] peak_high;
-  logic signed   [   SAMPLE_W-1:0] peak_low;
+  logic signed   [   SAMPLE_W-1:0] peak_high   [          CUT];
+  logic signed   [   SAMPLE_W-1:0] peak_low    [          CUT];
+  logic signed   [   SAMPLE_W-1:0] cut_high    [    CUT_NODES];
+  logic signed   [   SAMPLE_W-1:0] cut_low     [    CUT_NODES];
   logic          [      TAG_W-1:0] peak_tag;
   logic signed   [   SAMPLE_W-1:0] merge_high;
   logic signed   [   SAMPLE_W-1:0] merge_low;
@@ -64,11 +70,8 @@ module mrs_bfp_enc
   logic signed   [   SAMPLE_W-1:0] block_high;
   logic signed   [   SAMPLE_W-1:0] block_low;
   logic          [      TAG_W-1:0] block_tag;
-  logic          [     SCALES-1:0] bound_fits;
 
-  logic                            fits_valid;
   logic          [     SCALES-1:0] fits;
-  logic          [      TAG_W-1:0] fits_tag;
   logic          [  BFP_EXP_W-1:0] pick_exp;
   logic          [ BFP_FRAC_W-1:0] pick_frac;
 
@@ -80,6 +83,7 @@ module mrs_bfp_enc
   logic                            read_now;
   logic          [     BEAT_W-1:0] rd_beat;
   logic          [      PTR_W-1:0] rd_ptr;
+  mrs_cplx16_t   [      LANES-1:0] read_sample;
 
   logic                            load_valid;
   logic                            load_last;
@@ -88,27 +92,28 @@ module mrs_bfp_enc
   logic          [  BFP_EXP_W-1:0] load_exp;
   logic          [ BFP_FRAC_W-1:0] load_frac;
   logic          [      TAG_W-1:0] load_tag;
-  logic signed   [        T_W-1:0] scaled      [LANES] [2];
+  logic signed   [        T_W-1:0] scaled      [        LANES] [2];
 
   logic                            prep_valid;
   logic                            prep_last;
   logic          [     BEAT_W-1:0] prep_beat;
-  logic signed   [        T_W-1:0] prep_scaled [LANES] [2];
+  logic signed   [        T_W-1:0] prep_scaled [        LANES] [2];
   logic          [  BFP_EXP_W-1:0] prep_exp;
   logic          [ BFP_FRAC_W-1:0] prep_frac;
+  logic          [BFP_RECIP_W-1:0] prep_recip;
   logic          [      TAG_W-1:0] prep_tag;
-  logic signed   [     PART_W-1:0] part_low    [LANES] [2];
-  logic signed   [     PART_W-1:0] part_high   [LANES] [2];
+  logic signed   [     PART_W-1:0] part_low    [        LANES] [2];
+  logic signed   [     PART_W-1:0] part_high   [        LANES] [2];
 
   logic                            mul_valid;
   logic                            mul_last;
   logic          [     BEAT_W-1:0] mul_beat;
-  logic signed   [     PART_W-1:0] mul_low     [LANES] [2];
-  logic signed   [     PART_W-1:0] mul_high    [LANES] [2];
+  logic signed   [     PART_W-1:0] mul_low     [        LANES] [2];
+  logic signed   [     PART_W-1:0] mul_high    [        LANES] [2];
   logic          [  BFP_EXP_W-1:0] mul_exp;
   logic          [ BFP_FRAC_W-1:0] mul_frac;
   logic          [      TAG_W-1:0] mul_tag;
-  logic signed   [MANT_WIDE_W-1:0] mant_wide   [LANES] [2];
+  logic signed   [MANT_WIDE_W-1:0] mant_wide   [        LANES] [2];
 
   mrs_bfp_mant_t [       N_RX-1:0] out_mant;
   logic          [  BFP_EXP_W-1:0] out_exp;
@@ -165,7 +170,7 @@ module mrs_bfp_enc
     assign tree_low[COMPONENTS-1+j]  = tree_high[COMPONENTS-1+j];
   end
 
-  for (genvar n = 0; n < COMPONENTS - 1; n++) begin : g_node
+  for (genvar n = CUT - 1; n < COMPONENTS - 1; n++) begin : g_node
     assign tree_high[n] = (tree_high[2*n+1] > tree_high[2*n+2]) ? tree_high[2*n+1] : tree_high[2*n+2];
     assign tree_low[n] = (tree_low[2*n+1] < tree_low[2*n+2]) ? tree_low[2*n+1] : tree_low[2*n+2];
   end
@@ -182,15 +187,25 @@ module mrs_bfp_enc
     if (advance && take_valid) begin
       peak_first <= take_first;
       peak_last  <= take_last;
-      peak_high  <= tree_high[0];
-      peak_low   <= tree_low[0];
+      peak_high  <= tree_high[CUT-1:CUT_NODES-1];
+      peak_low   <= tree_low[CUT-1:CUT_NODES-1];
       peak_tag   <= take_tag;
     end
   end
 
-  // Merge the beat peaks of the block
-  assign merge_high = (peak_first || (peak_high > block_high)) ? peak_high : block_high;
-  assign merge_low  = (peak_first || (peak_low < block_low)) ? peak_low : block_low;
+  // Finish the search and merge the beat peaks of the block
+  for (genvar j = 0; j < CUT; j++) begin : g_cut_leaf
+    assign cut_high[CUT-1+j] = peak_high[j];
+    assign cut_low[CUT-1+j]  = peak_low[j];
+  end
+
+  for (genvar n = 0; n < CUT - 1; n++) begin : g_cut_node
+    assign cut_high[n] = (cut_high[2*n+1] > cut_high[2*n+2]) ? cut_high[2*n+1] : cut_high[2*n+2];
+    assign cut_low[n]  = (cut_low[2*n+1] < cut_low[2*n+2]) ? cut_low[2*n+1] : cut_low[2*n+2];
+  end
+
+  assign merge_high = (peak_first || (cut_high[0] > block_high)) ? cut_high[0] : block_high;
+  assign merge_low  = (peak_first || (cut_low[0] < block_low)) ? cut_low[0] : block_low;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -208,29 +223,14 @@ module mrs_bfp_enc
     end
   end
 
-  // Compare the block peaks with the bounds of every scale
+  // Compare the block peaks with the bounds of every scale, and pick the
+  // smallest scale that fits
   mrs_bfp_enc_bound u_bound (
     .peak_high(block_high),
     .peak_low (block_low),
-    .fits     (bound_fits)
+    .fits     (fits)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      fits_valid <= 1'b0;
-    end else if (advance) begin
-      fits_valid <= block_done;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (advance && block_done) begin
-      fits     <= bound_fits;
-      fits_tag <= block_tag;
-    end
-  end
-
-  // Pick the smallest scale that fits
   mrs_bfp_enc_pick u_pick (
     .fits(fits),
     .exp (pick_exp),
@@ -241,21 +241,30 @@ module mrs_bfp_enc
     if (!rst_n) begin
       scale_valid <= 1'b0;
     end else if (advance) begin
-      scale_valid <= fits_valid;
+      scale_valid <= block_done;
     end
   end
 
   // Keep the scale for every beat of the block's read
   always_ff @(posedge clk) begin
-    if (advance && fits_valid) begin
+    if (advance && block_done) begin
       scale_exp  <= pick_exp;
       scale_frac <= pick_frac;
-      scale_tag  <= fits_tag;
+      scale_tag  <= block_tag;
     end
   end
 
   // Read the block's beats once its scale is known
   assign read_now = scale_valid || (rd_beat != '0);
+
+  // Select the slot by an AND-OR mux, which also holds for a depth that is
+  // not a power of two
+  always_comb begin
+    read_sample = '0;
+    for (int slot = 0; slot < DEPTH; slot++) begin
+      read_sample |= (rd_ptr == PTR_W'(slot)) ? store[slot] : '0;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -279,7 +288,7 @@ module mrs_bfp_enc
     if (advance && read_now) begin
       load_last   <= (rd_beat == BEAT_W'(BEATS - 1));
       load_beat   <= rd_beat;
-      load_sample <= store[rd_ptr];
+      load_sample <= read_sample;
       load_exp    <= scale_exp;
       load_frac   <= scale_frac;
       load_tag    <= scale_tag;
@@ -298,7 +307,7 @@ module mrs_bfp_enc
 
       mrs_bfp_enc_mul u_mul (
         .scaled   (prep_scaled[lane][part]),
-        .frac     (prep_frac),
+        .recip    (prep_recip),
         .part_low (part_low[lane][part]),
         .part_high(part_high[lane][part])
       );
@@ -328,6 +337,7 @@ module mrs_bfp_enc
       prep_scaled <= scaled;
       prep_exp    <= load_exp;
       prep_frac   <= load_frac;
+      prep_recip  <= BFP_RECIP[load_frac];
       prep_tag    <= load_tag;
     end
   end
