@@ -593,8 +593,8 @@ void test_bfp_switch(Testbench &tb, const Scene &scene) {
 }
 
 // Read errors and format errors of BFP frames, one kind per frame, then a clean
-// frame. Frames run one at a time, so each frame's ranges are set up while the
-// block is idle.
+// frame. Frames run one at a time, so each frame's ranges and configuration are
+// set up while the block is idle.
 void test_bfp_errors(Testbench &tb, const Scene &scene) {
   const auto cfg = scene_config(scene, 0);
   const uint64_t rc0 = cfg_base(cfg, MRS_CFG_RC_BASE0_LO);
@@ -620,6 +620,7 @@ void test_bfp_errors(Testbench &tb, const Scene &scene) {
       {"no error", 0, 0, 0, {}, false}};
   const uint32_t count = std::min<uint32_t>(5, static_cast<uint32_t>(scene.frames.size()));
   bring_up(tb, scene, 10);
+  uint32_t committed = 0;
 
   for (uint32_t k = 0; k < count; k++) {
     const Case &item = cases[k];
@@ -630,7 +631,7 @@ void test_bfp_errors(Testbench &tb, const Scene &scene) {
     if (k == 0) tb.add_region(tile(1, 0), tile(1, 0) + 16384, 1, 2);
     if (k == 1) tb.add_region(dc1 + 5 * range_bytes, dc1 + 6 * range_bytes, 1, 2);
     if (k == 2) {
-      const uint64_t early = tile(2, 1) + 3 * 128 + 32, late = tile(2, 1) + 33 * 128 + 64;
+      const uint64_t early = tile(2, 1) + 3 * 128 + 32, late = tile(2, 1) + 32 * 128 + 64;
       tb.add_corrupt_range(early, early + 32);
       tb.add_corrupt_range(late, late + 32);
     }
@@ -641,6 +642,12 @@ void test_bfp_errors(Testbench &tb, const Scene &scene) {
         const uint64_t block = dc1 + 13 * range_bytes + d * 384 + 128 + 32;
         tb.add_corrupt_range(block, block + 32);
       }
+    }
+
+    if (scene.frames[k].config != committed) {
+      committed = scene.frames[k].config;
+      tb.write_config(scene.configs.at(committed));
+      tb.commit(0);
     }
 
     const uint32_t snap_before = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS);
