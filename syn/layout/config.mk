@@ -32,7 +32,10 @@ export HOLD_SLACK_MARGIN = 10
 
 # Die size from the cell and macro area. At 40% the router left spacing faults
 # at register-file pins next to the macro supply rails, so the core is larger.
-export CORE_UTILIZATION  = 30
+# The range FFT places 77 register files in nine columns, and at 30% the router
+# could not clear the vias at their pin edges in 38 um channels, so it gets 25%.
+CORE_UTILIZATION_range_fft = 25
+export CORE_UTILIZATION  = $(or $(CORE_UTILIZATION_$(UNIT_NAME)),30)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.60
