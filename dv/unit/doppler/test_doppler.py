@@ -385,7 +385,8 @@ def build_frames(rng, scenario):
         spec["format_beats"] = []
         if spec["bfp"]:
             # A BFP tile is a slot pair of 4 N_l beats. A format error on a beat that
-            # is also answered with an error is not one.
+            # is also answered with an error is not one. The last beat of a tile is
+            # checked after the others, so it can be chosen for every error.
             pairs = (spec["n_tx"] + 1) // 2
             beats = 4 * spec["n_loop"]
             for kind, count in (("error", spec["tile_errors"]), ("format", spec["format_errors"])):
@@ -395,6 +396,8 @@ def build_frames(rng, scenario):
                 for choice in choices:
                     block, pair = divmod(int(choice), pairs)
                     beat = int(rng.integers(0, beats))
+                    if spec.get("last_beats"):
+                        beat = beats - 1
                     if kind == "error":
                         spec["error_tiles"].append((block, pair))
                         spec["error_beats"].append((block, pair, beat))
