@@ -186,7 +186,7 @@ def main():
         if not Path(name).exists():
             problems.append(f"design file {name} is missing")
         elif (name not in measured and not excluded(rules, name, 0)
-              and re.search(r"\balways", Path(name).read_text(errors="replace"))):
+              and re.search(r"^[^/]*\balways", Path(name).read_text(errors="replace"), re.M)):
             problems.append(f"{name} has no data (in no test build), so the total is not complete")
 
     # Cover points, summed over every instance and test
