@@ -670,6 +670,7 @@ void Testbench::sample() {
     progress();
     check_request("AW", top_->m_axi_awaddr, top_->m_axi_awid, top_->m_axi_awlen,
                   top_->m_axi_awsize, top_->m_axi_awburst, true);
+    write_beats[top_->m_axi_awid & 15] += top_->m_axi_awlen + 1u;
     WriteBurst burst;
     burst.addr = top_->m_axi_awaddr;
     burst.id = top_->m_axi_awid;
@@ -726,6 +727,7 @@ void Testbench::sample() {
     progress();
     check_request("AR", top_->m_axi_araddr, top_->m_axi_arid, top_->m_axi_arlen,
                   top_->m_axi_arsize, top_->m_axi_arburst, false);
+    read_beats[top_->m_axi_arid & 15] += top_->m_axi_arlen + 1u;
     ReadBurst burst;
     burst.addr = top_->m_axi_araddr;
     burst.id = top_->m_axi_arid;
@@ -1194,6 +1196,15 @@ void Testbench::check_cubes(uint32_t frame) {
 
 void Testbench::check_registers_against_model(const std::vector<uint32_t> &addrs) {
   for (uint32_t addr : addrs) apb_read_checked(addr);
+}
+
+// Beats of every AXI ID issued on the port since the start
+void Testbench::report_traffic() const {
+  std::printf("AXI traffic in beats:");
+  for (uint32_t id = 0; id < 5; id++) {
+    std::printf(" id %u read %" PRIu64 " write %" PRIu64 ";", id, read_beats[id], write_beats[id]);
+  }
+  std::printf("\n");
 }
 
 }  // namespace mrs_tb

@@ -144,6 +144,9 @@ class Testbench {
   uint64_t first_beat_after_reset = 0;
   uint64_t reset_end() const { return reset_high_since_; }
   bool commit_seen = false;
+  uint64_t read_beats[16] = {};
+  uint64_t write_beats[16] = {};
+  void report_traffic() const;
   std::function<void(uint32_t)> on_frame_done;
 
  private:

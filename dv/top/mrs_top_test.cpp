@@ -903,6 +903,7 @@ int main(int argc, char **argv) {
   }
 
   tb.report_fields();
+  tb.report_traffic();
   const bool passed = tb.errors() == 0;
   std::printf("test %s %s after %" PRIu64 " cycles with %u errors\n", test.c_str(),
               passed ? "passed" : "FAILED", tb.now(), tb.errors());
