@@ -64,6 +64,7 @@ module tb_doppler;
   longint read_beats;
   longint write_beats;
   longint busy_cycles;
+  bit     pass_written [int];
 
   initial begin
     clk = 1'b0;
@@ -101,6 +102,19 @@ module tb_doppler;
       if (int'(dc_wr.req.range) >= frame_n_range) fail("cube write beyond N_r");
       if (int'(dc_wr.req.group) >= (frame_bfp ? (frame_n_tx + 3) / 4 : (frame_n_tx + 1) / 2)) begin
         fail("cube write beyond the last group");
+      end
+    end
+  end
+
+  // Log the first cube write of every pass with its cycle
+  always @(posedge clk) begin
+    if (rst_n && frame_active && dc_wr.req_valid && dc_wr.req_ready) begin
+      int pass_key;
+      pass_key = (int'(dc_wr.req.range) / 2) * DC_GROUPS + int'(dc_wr.req.group);
+      if (!pass_written.exists(pass_key)) begin
+        pass_written[pass_key] = 1'b1;
+        $fdisplay(out_fd, "WS %0d %0d %0d %0d", frame_index, dc_wr.req.range / 2, dc_wr.req.group,
+                  cycle);
       end
     end
   end
@@ -290,6 +304,7 @@ module tb_doppler;
         read_beats = 0;
         write_beats = 0;
         busy_cycles = 0;
+        pass_written.delete();
         repeat (rand_range(1, 20)) @(negedge clk);
         $display(
             "tb_doppler: frame %0d slot %0d %s n_tx %0d n_loop %0d n_range %0d shift %02h set %0d%s",

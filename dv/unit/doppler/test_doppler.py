@@ -17,6 +17,19 @@ import doppler_model as model  # noqa: E402
 N_TX_MAX = 12
 TILE_BEATS = 512
 
+# Transform time of one slot over a block, and the first tile load and last drain of a
+# frame at a memory latency of up to 120 cycles
+SLOT_CYCLES = 1024
+LOAD_AND_DRAIN = 1900
+RATE_LATENCY = 120
+
+# Tolerance on where the first cube write of a pass falls. A lost transform window
+# costs 64 cycles, so keep this well below that.
+RATE_ALLOWANCE = 16
+
+# Memory under which the rate check applies
+READY_KNOBS = {"tile_ready": 100, "tile_gap": 0, "dc_req_ready": 100, "dc_data_ready": 100}
+
 
 def hann(points):
     n = np.arange(points)
@@ -139,7 +152,7 @@ def parse_output(path):
             if fields[0] == "END":
                 continue
             frame = frames.setdefault(int(fields[1]), {"units": {}, "raw": {}, "nci": {}, "events": {},
-                                                       "dup_units": 0, "dup_nci": 0})
+                                                       "dup_units": 0, "dup_nci": 0, "pass_writes": []})
             if fields[0] == "DC":
                 key = (int(fields[2]), int(fields[3]), int(fields[4]))
                 if key in frame["units"]:
@@ -153,6 +166,8 @@ def parse_output(path):
                 frame["nci"][address] = int(fields[3])
             elif fields[0] == "EV":
                 frame["events"][fields[2]] = frame["events"].get(fields[2], 0) + 1
+            elif fields[0] == "WS":
+                frame["pass_writes"].append((int(fields[4]), int(fields[2]), int(fields[3])))
             elif fields[0] == "DONE":
                 frame["done"] = [int(value) for value in fields[2:5]]
             elif fields[0] == "RESET":
@@ -356,6 +371,45 @@ def check_frame(index, spec, got, rc, windows, steps, codec=None):
     return problems, stats
 
 
+def pass_cycles(spec, group):
+    """Transform time of a pass: two slots in the 16-bit format, the slots of its group
+    below N_tx in the BFP format."""
+    if spec["bfp"]:
+        return SLOT_CYCLES * min(4, spec["n_tx"] - 4 * group)
+    return 2 * SLOT_CYCLES
+
+
+def check_rate(spec, got):
+    """Cycles between the first cube writes of consecutive passes, and the whole frame,
+    against the specified transform rate."""
+    problems = []
+    groups = (spec["n_tx"] + 3) // 4 if spec["bfp"] else (spec["n_tx"] + 1) // 2
+    passes = [(block, group) for block in range(spec["n_range"] // 2) for group in range(groups)]
+    writes = sorted(got["pass_writes"])
+    order = [(block, group) for _, block, group in writes]
+    if order != passes:
+        return [f"passes written in the order {order[:8]}, expected {passes[:8]}"], {}
+
+    # The first write of a pass is at a fixed place after its last slot starts, so the
+    # gap between two passes is bounded by the transform time of the later one
+    worst = 0
+    slow = []
+    for (previous, _, _), (cycle, block, group) in zip(writes, writes[1:]):
+        limit = pass_cycles(spec, group) + RATE_ALLOWANCE
+        worst = max(worst, cycle - previous - pass_cycles(spec, group))
+        if cycle - previous > limit:
+            slow.append(f"block {block} group {group} {cycle - previous} cycles after the one "
+                        f"before (limit {limit})")
+    if slow:
+        problems.append(f"{len(slow)} passes late, first {slow[0]}")
+
+    total = sum(pass_cycles(spec, group) for _, group in passes)
+    if got["done"][0] > total + LOAD_AND_DRAIN:
+        problems.append(f"frame took {got['done'][0]} cycles, limit {total + LOAD_AND_DRAIN} "
+                        f"({total} of transforms)")
+    return problems, {"worst_gap": worst, "overhead": got["done"][0] - total}
+
+
 def sweep_frames(sweep):
     """Frame k has N_l = k + 1 and N_tx = 1 + k mod slots, so 128 frames take every chirp
     count; the table sets and slots alternate."""
@@ -472,8 +526,18 @@ def run_scenario(args, scenario, seed):
         print(f"test_doppler: scenario {name}: testbench {line}")
         failed = True
     rates = []
+    knobs = scenario.get("knobs", {})
+    rate_check = scenario.get("rate", False)
+    if rate_check and (any(knobs.get(key) != value for key, value in READY_KNOBS.items())
+                       or scenario.get("shared_bw")
+                       or max(knobs.get("lat_max", 40), knobs.get("rsp_lat_max", 60)) > RATE_LATENCY):
+        print(f"test_doppler: scenario {name}: FAIL rate check needs a memory that is always ready "
+              f"on a bus of its own, with a latency of at most {RATE_LATENCY} cycles")
+        failed = True
+        rate_check = False
     for index, spec in enumerate(specs):
-        got = frames.get(index, {"units": {}, "nci": {}, "events": {}, "dup_units": 0, "dup_nci": 0})
+        got = frames.get(index, {"units": {}, "nci": {}, "events": {}, "dup_units": 0, "dup_nci": 0,
+                                 "pass_writes": []})
         label = (f"scenario {name} frame {index} ({'BFP, ' if spec['bfp'] else ''}n_tx {spec['n_tx']}, "
                  f"n_loop {spec['n_loop']}, n_range {spec['n_range']})")
         if spec["reset_at"]:
@@ -499,6 +563,18 @@ def run_scenario(args, scenario, seed):
                     detail += (f", {stats['tile_errors'][0]} tile read errors of which "
                                f"{stats['tile_errors'][1]} format errors")
             print(f"test_doppler: {label}: pass{detail}")
+        if rate_check and not spec["aborted"]:
+            if "done" in got:
+                problems, stats = check_rate(spec, got)
+            else:
+                problems = ["no done, so no rate"]
+            if problems:
+                failed = True
+                for problem in problems:
+                    print(f"test_doppler: {label}: rate FAIL {problem}")
+            else:
+                print(f"test_doppler: {label}: rate pass, passes at most {stats['worst_gap']} cycles "
+                      f"over their transform time, {stats['overhead']} cycles of first load and drain")
         if "done" in got and not spec["aborted"]:
             tiles = (spec["n_range"] // 2) * spec["n_tx"]
             rates.append((got["done"][0], tiles))
