@@ -1,6 +1,6 @@
 # Synthesis and timing of the block or one unit
 
-lassign $argv unit out_dir threads
+lassign $argv unit out_dir threads effort
 set top mrs_top
 set block_list rtl/mrs.f
 set top_source rtl/top/mrs_top.sv
@@ -58,7 +58,10 @@ proc point_name {pin} {
 }
 
 if {$unit eq "" || $out_dir eq "" || $threads eq ""} {
-  fail "usage: synth.tcl TOP_OR_UNIT OUT_DIR THREADS"
+  fail "usage: synth.tcl TOP_OR_UNIT OUT_DIR THREADS \[EFFORT\]"
+}
+if {$effort eq ""} {
+  set effort medium
 }
 foreach variable {SYNTH_LIBS SYNTH_LEFS DONT_USE_CELLS SYNTH_SDC} {
   if {![info exists env($variable)] || $env($variable) eq ""} {
@@ -116,8 +119,8 @@ read_sdc $env(SYNTH_SDC)
 set_layout_estimate -figures {derate 0.05}
 
 # Synthesize
-note "synthesizing with $threads threads"
-synthesize
+note "synthesizing with $threads threads at $effort effort"
+synthesize -effort $effort
 
 # Write the netlist and the reports
 write_netlist $out_dir/$unit.v
@@ -205,6 +208,7 @@ if {$estimate_slack eq ""} {
 # Summary
 set summary [open $out_dir/summary.txt w]
 puts $summary "design                          $unit"
+puts $summary "effort                          $effort"
 puts $summary "cells                           $cells"
 puts $summary "registers                       $registers"
 puts $summary "RAM macros                      $macros"

@@ -5,6 +5,7 @@ POPPY   ?= poppy
 
 SYNTH_DIR     ?= $(BUILD)/synth
 SYNTH_THREADS ?= 4
+SYNTH_EFFORT  ?= high
 UNIT_TOP       = $(if $(filter mrs_%,$(UNIT)),$(UNIT),mrs_$(UNIT))
 
 include syn/asap7.mk
@@ -27,13 +28,13 @@ synth synth-unit: export SYNTH_SDC := $(SYNTH_SDC)
 
 synth:
 	@mkdir -p $(SYNTH_DIR)/$(TOP)
-	set -o pipefail; $(GATESYN) tools/synth.tcl $(TOP) $(SYNTH_DIR)/$(TOP) $(SYNTH_THREADS) 2>&1 \
+	set -o pipefail; $(GATESYN) tools/synth.tcl $(TOP) $(SYNTH_DIR)/$(TOP) $(SYNTH_THREADS) $(SYNTH_EFFORT) 2>&1 \
 	  | tee $(SYNTH_DIR)/$(TOP)/synth.log
 
 synth-unit:
 	@test -n "$(UNIT)" || { echo "== synth: name a unit, as in UNIT=cfar"; exit 1; }
 	@mkdir -p $(SYNTH_DIR)/$(UNIT_TOP)
-	set -o pipefail; $(GATESYN) tools/synth.tcl $(UNIT_TOP) $(SYNTH_DIR)/$(UNIT_TOP) $(SYNTH_THREADS) 2>&1 \
+	set -o pipefail; $(GATESYN) tools/synth.tcl $(UNIT_TOP) $(SYNTH_DIR)/$(UNIT_TOP) $(SYNTH_THREADS) $(SYNTH_EFFORT) 2>&1 \
 	  | tee $(SYNTH_DIR)/$(UNIT_TOP)/synth.log
 
 # Layout of one unit: synthesis with the unit kept whole, the router's flow, sign-off figures
