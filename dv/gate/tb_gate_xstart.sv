@@ -9,7 +9,8 @@ module tb_gate_xstart;
   localparam logic [15:0] RegIrqStatus = 16'h00C;
   localparam logic [15:0] RegIrqEnable = 16'h010;
   localparam logic [15:0] RegRingHead = 16'h030;
-  localparam logic [31:0] IdValue = 32'h4D52_0100;
+  localparam logic [15:0] RegCubeFormat = 16'h160;
+  localparam logic [31:0] IdValue = 32'h4D52_0101;
   localparam int IdleCycles = 2000;
 
   logic         clk;
@@ -313,6 +314,7 @@ module tb_gate_xstart;
     expect_read(RegId, IdValue);
     expect_read(RegIrqStatus, 32'h0);
     expect_read(RegRingHead, 32'h0);
+    expect_read(RegCubeFormat, 32'h0);
     write(RegIrqEnable, 32'h1F);
     expect_read(RegIrqEnable, 32'h1F);
     repeat (64) step();
