@@ -10,8 +10,10 @@ GATE_MACROS       := $(RAM_MACROS:%=rtl/common/%.sv)
 GATE_JOBS         ?= $(TOP_JOBS)
 GATE_SEED         ?= $(SEED)
 GATE_TEST         ?= frames
-GATE_SCENE        ?= gate
+GATE_SCENES       ?= gate gate_bfp
 GATE_ARGS         ?= +cube_check=1
+GATE_ARGS_gate_bfp ?= +random_fill=1
+GATE_RUNS         ?= 2
 GATE_PROGRESS     ?= 100000
 GATE_RESET_CYCLES ?= 1 4
 
@@ -49,17 +51,27 @@ $(GATE_DIR)/obj/mrs_gate_tb: $(GATE_NETLIST) $(GATE_HARNESS_SRC) $(GATE_HEADERS)
 
 gate-build: $(GATE_DIR)/obj/mrs_gate_tb
 
-# One top-level test on the netlist, checked against the model like the RTL
-gate-test: gate-build $(BUILD)/top/scenes/$(GATE_SCENE)/scene.txt
-	@echo "== gate-test: $(GATE_TEST) with scene $(GATE_SCENE) on the netlist, seed $(GATE_SEED)"
-	@log=$(GATE_DIR)/$(GATE_TEST)_$(GATE_SCENE).log; start=$$(date +%s); \
-	if $(GATE_DIR)/obj/mrs_gate_tb +test=$(GATE_TEST) +scene=$(BUILD)/top/scenes/$(GATE_SCENE) \
-	    $(GATE_RUN_FLAGS) $(GATE_ARGS) >$$log 2>&1 && grep -q '^1 passed, 0 failed$$' $$log; then \
-	  grep -v "^  ok:\|^progress:" $$log | tail -25; \
-	  echo "gate-test: $(GATE_TEST) passed in $$(( $$(date +%s) - start )) s"; \
+# The top-level test on the netlist, checked against the model like the RTL.
+# Each scene is a target of its own, and gate-test runs GATE_RUNS of them at
+# once with -k, so that every scene reports even when one fails.
+GATE_TEST_TARGETS := $(addprefix gate-test-,$(GATE_SCENES))
+
+.PHONY: $(GATE_TEST_TARGETS)
+
+gate-test: gate-build $(GATE_SCENES:%=$(BUILD)/top/scenes/%/scene.txt)
+	@$(MAKE) --no-print-directory -k -j $(GATE_RUNS) $(GATE_TEST_TARGETS)
+	@echo "gate-test: $(GATE_TEST) passed with the scenes $(GATE_SCENES)"
+
+$(GATE_TEST_TARGETS): gate-test-%: gate-build $(BUILD)/top/scenes/%/scene.txt
+	@echo "== gate-test: $(GATE_TEST) with scene $* on the netlist, seed $(GATE_SEED)"
+	@log=$(GATE_DIR)/$(GATE_TEST)_$*.log; start=$$(date +%s); \
+	if $(GATE_DIR)/obj/mrs_gate_tb +test=$(GATE_TEST) +scene=$(BUILD)/top/scenes/$* \
+	    $(GATE_RUN_FLAGS) $(GATE_ARGS) $(GATE_ARGS_$*) >$$log 2>&1 && grep -q '^1 passed, 0 failed$$' $$log; then \
+	  grep -v "^  ok:\|^progress:" $$log | tail -25 | sed 's/^/$*: /'; \
+	  echo "gate-test: $(GATE_TEST) with scene $* passed in $$(( $$(date +%s) - start )) s"; \
 	else \
 	  grep -E "ERROR|FAIL" $$log | head -20; sed -n '/^entry fields/,$$p' $$log; tail -3 $$log; \
-	  echo "gate-test: $(GATE_TEST) FAILED (log in $$log)"; exit 1; \
+	  echo "gate-test: $(GATE_TEST) with scene $* FAILED (log in $$log)"; exit 1; \
 	fi
 
 # Netlist from X in four states with the cell models, no timing, once for each reset length
