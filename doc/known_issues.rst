@@ -46,8 +46,16 @@ changed by these results. None of these issues corrupts data or hangs the block.
        offset and expects every macro's pins on its left edge. It stops with an
        error for a macro of another shape.
    * - Gate-level test length
-     - The synthesized block runs one short top-level case (``make gate-test``,
-       two frames, about 20 minutes). Longer cases were not run on the netlist.
+     - The synthesized block runs two short top-level cases, one in each cube
+       format (``make gate-test``, two frames each, about 21 minutes side by
+       side). Longer cases were not run on the netlist.
+   * - Reference model admission
+     - The model takes a frame as admitted when its frame start is accepted on
+       the stream, while the block admits it only when its slot is free. A
+       commit that lands while a frame start waits in the input buffer is
+       therefore given to that frame by the block and to the next frame by the
+       model. The top-level tests commit only when no frame start waits, so
+       they do not exercise this case.
    * - Testbench gaps
      - The point-cloud writer's own testbench has no reset during traffic; the
        top-level reset test covers a reset with ring writes in flight.

@@ -229,8 +229,8 @@ target.
    * - BFP layouts and transfer lengths: tiles to loop ``N_l``, snapshots of
        4, 8 or 12 beats across 4 KB, both formats in flight
      - interface, Cube format; datapath, Memory engine
-     - ``test-mem`` (``bfp_*`` runs), ``top-bfp_geometry``
-     - ``mrs_top_cover.format_change_in_flight``
+     - ``test-mem`` (``bfp_*`` runs), ``top-bfp_geometry``, ``top-bfp_switch``
+     - ``mrs_top_cover.format_change_in_flight`` (hit by ``top-bfp_switch``)
    * - BFP Doppler passes of four slots, zero blocks past ``N_tx``, NCI before
        encoding, tile read and format errors
      - datapath, Doppler FFT and NCI
