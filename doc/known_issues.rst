@@ -14,7 +14,9 @@ changed by these results. None of these issues corrupts data or hangs the block.
    * - Doppler tile rate over a whole frame
      - 1,025.2 cycles per tile against 1,024 (``make doppler-rate``), after two
        attempts. The steady state is 1,024.0; the first tile load and the last
-       drain add about 1,900 cycles per frame.
+       drain add about 1,900 cycles per frame. The BFP format gives 1,025.1
+       cycles per 4,096 samples over a whole frame and 1,024.0 in steady state
+       (``make doppler-rate-bfp``), for the same reason.
    * - Doppler buffer size
      - The Doppler unit holds about 1.03 Mbit of RAM against 768 kbit in the
        plan, because a cell is complete only at the end of its pass and the
@@ -64,7 +66,7 @@ changed by these results. None of these issues corrupts data or hangs the block.
        functions that return from inside ``if`` or ``case`` are never counted
        (``mrs_ctrl_regs.sv``, ``mrs_snap_cal.sv``, ``mrs_dml_lane.sv``). About ten
        ``default`` arms of state decoders are not reached. These lines count as
-       missed, not excluded (``make coverage``, 99.0% of lines and 99.7% of
+       missed, not excluded (``make coverage``, 99.0% of lines and 99.8% of
        branches).
    * - Mutant equivalence
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is

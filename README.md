@@ -49,6 +49,13 @@ in SystemVerilog for a 600 MHz target on ASAP7.
   DML with 32 lanes over stored products and a per-pair cross-term table.
 - Descriptor ring with frame and sequence numbers in every entry, interrupt
   coalescing, shadowed configuration with two table sets, and error status.
+- Block-floating-point (BFP) cube format, chosen per frame by `CUBE_FORMAT`:
+  16 receivers of one slot share a scale in one 32-byte block with 7-bit
+  mantissas, which halves the footprint and the memory traffic of both cubes.
+  Only the blocks that a frame wrote are read, a block with a bad exponent is
+  handled as a read error and counted, and frames of both formats can be in
+  flight together. The 16-bit format stays the default and is bit-exact with
+  release 1.0.
 
 The specification is in `doc/interface.rst` (ports, registers, memory and ring
 layouts) and `doc/datapath.rst` (the arithmetic of every unit). The register
@@ -74,73 +81,88 @@ branches, on a cover point that is not hit and on a failing test. The test plan
 with its cover points is `doc/test_plan.rst`. The team's own tools and the
 targets that call them are described in `tools/README.rst`.
 
-`.ci/run` installs the packages the checks use and runs `make ci`. On this
-8-core machine it took 3,097 s (about 52 minutes) on commit bf35af4, measured while layout and the gate-level test ran beside it on the same cores.
+`.ci/run` installs the packages the checks use and runs `make ci`. Its run time
+on this 8-core machine is given in the results below.
 
 Other targets measure the figures below or run longer checks: `sqnr`,
-`doppler-rate`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`, `latency`,
-`latency-cap`, `top-overflow`, `top-resets-all`, `top-model-full`, `synth`,
+`sqnr-bfp`, `doppler-rate`, `doppler-rate-bfp`, `dml-psnr`, `dml-single`,
+`dml-single-bfp`, `dml-pair`, `dml-pair-bfp`, `dml-sweep`, `latency`,
+`latency-bfp`, `latency-cap`, `latency-cap-bfp`, `top-overflow`,
+`top-overflow_bfp`, `top-resets-all`, `top-model-full`, `synth`,
 `synth-unit UNIT=<unit>`, `pnr UNIT=<unit>`, `equiv UNIT=<unit>`, `gate-test`
 and `gate-xstart`.
 
 ## Layout
 
-The block has about 805,000 cells, so layout takes it unit by unit, every unit
+The block has about 878,000 cells, so layout takes it unit by unit, every unit
 at full size, from one configuration and one SDC file (`syn/layout/config.mk`
 and `syn/mrs_top.sdc`). Each unit is synthesized in its place inside `mrs_top`
-and laid out alone, with the block's port budgets on its ports. The whole block
-is synthesized and timed by `make synth`. See `syn/layout/README.rst`.
+and laid out alone, with the block's port budgets on its ports. The range FFT
+is laid out at 25% utilization and the other units at 30%. The whole block is
+synthesized and timed by `make synth`. See `syn/layout/README.rst`.
 
 Every unit was laid out at full size by `make pnr UNIT=<unit>` and compared with
 its RTL by `make equiv UNIT=<unit>`. Every net is routed in every unit. Slack is
 in ps, at the slow (WC) and fast (BC) corners of ASAP7. The commit column names
-the RTL that was laid out. Between those commits and the release, the RTL of a
-unit changed only in dml1 (the request cap is registered) and dml2 (tau2 and
-the pair-table write are registered), and those two units were laid out again.
+the commit that was laid out. Between each of those commits and the release, no
+RTL of the unit, the package, the interfaces or the shared blocks that it uses
+changed.
 
 | Unit | Layout cells | RAM macros | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| dml2 | 297,843 | 144 | 0 | 130.1 | 22.7 | 466.0 | 9.1 | equivalent | bf35af4 |
-| dml1 | 216,176 | 16 | 0 | 74.8 | 29.3 | 215.9 | 13.2 | equivalent | e7c41cb |
-| doppler | 144,643 | 98 | 0 | 102.2 | 23.7 | 600.2 | 11.1 | equivalent | d945722 |
-| range_fft | 65,872 | 69 | 0 | 203.7 | 48.4 | 616.3 | 19.9 | equivalent | d945722 |
-| cfar | 48,559 | 144 | 0 | 95.9 | 36.0 | 497.5 | 11.9 | equivalent | d945722 |
-| bf | 33,464 | 1 | 0 | 169.7 | 37.1 | 690.9 | 12.0 | equivalent | d945722 |
-| mem | 33,817 | 0 | 0 | 177.3 | 41.3 | 233.7 | 21.9 | equivalent | d945722 |
-| snap | 23,063 | 15 | 0 | 220.1 | 43.8 | 606.9 | 15.4 | equivalent | d945722 |
-| ingest | 16,333 | 2 | 0 | 165.6 | 42.0 | 235.3 | 11.5 | equivalent | d945722 |
-| ctrl | 8,191 | 0 | 0 | 109.2 | 44.9 | 226.0 | 25.9 | equivalent | d945722 |
-| pcw | 3,922 | 0 | 0 | 113.0 | 49.6 | 204.6 | 26.7 | equivalent | d945722 |
+| dml2 | 295,684 | 144 | 0 | 135.2 | 10.1 | 520.6 | 9.5 | equivalent | b853e35 |
+| dml1 | 216,402 | 16 | 0 | 81.7 | 30.6 | 218.2 | 14.7 | equivalent | b853e35 |
+| doppler | 192,327 | 98 | 0 | 58.3 | 38.3 | 578.3 | 10.1 | equivalent | 0a4f26f |
+| range_fft | 87,000 | 77 | 0 | 123.7 | 41.7 | 601.3 | 12.3 | equivalent | e8e33a0 |
+| cfar | 48,194 | 144 | 0 | 83.4 | 39.7 | 491.3 | 12.7 | equivalent | b853e35 |
+| snap | 34,414 | 15 | 0 | 139.7 | 37.2 | 529.0 | 14.6 | equivalent | 24a99d0 |
+| mem | 34,024 | 0 | 0 | 163.5 | 38.5 | 228.2 | 20.8 | equivalent | 0a4f26f |
+| bf | 33,464 | 1 | 0 | 169.7 | 37.1 | 690.9 | 12.0 | equivalent | b853e35 |
+| ingest | 16,255 | 2 | 0 | 176.7 | 42.4 | 235.6 | 13.8 | equivalent | b853e35 |
+| ctrl | 8,461 | 0 | 0 | 110.5 | 46.4 | 226.3 | 25.7 | equivalent | 24a99d0 |
+| pcw | 3,916 | 0 | 0 | 114.1 | 50.0 | 204.6 | 23.0 | equivalent | 24a99d0 |
 
 ## Measured results
 
-| Figure | Target | Measured | Make target |
-| --- | --- | --- | --- |
-| Range-Doppler chain SQNR, off-bin full-scale tone, slot 11 near Doppler 63 | at least 70 dB | 74.46 dB (all 12 slots 73.94 to 74.65 dB) | `sqnr` |
-| DML scalar-product PSNR over all 256 vectors | at least 90 dB | 99.13 dB | `dml-psnr` |
-| Single-target argmax equal to the double-precision model at 10 dB | at least 99%, rest within one index | 100% of 1,050 | `dml-single` |
-| Two-target decision and indices, pairs 0.7 beamwidths apart at 20 dB | at least 98% of 2,000 | 99.60% (model decides two in 100%) | `dml-pair` |
-| Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | at most 5,000,000 cycles | 3,197,548 cycles, 4,096 records bit-exact | `latency` |
-| Frame latency at the request cap, full-size frame, 7,977 candidates with 4,096 kept, all wanting two targets and 2,048 requested, memory latency 80 to 120 | at most 5,000,000 cycles | 4,505,236 cycles, 4,096 records and the summary bit-exact | `latency-cap` |
-| Doppler cycles per tile, memory latency 80 to 120 | 1,024 | 1,025.2 over a whole frame, 1,024.0 in steady state | `doppler-rate` |
-| Line and branch coverage of the RTL, CI tests | 90% each, every cover point hit | 99.0% of lines, 99.8% of branches, 18 of 18 cover points hit | `coverage` |
-| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5% | 0 ps or more | +0.5 ps, 806,340 cells, 489 RAM macros | `synth` |
-| Setup slack of each unit before layout, as above | 0 ps or more | every unit, 0.1 to 33.2 ps (table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
-| Layout of every unit, slow and fast corners | all nets routed, no DRC, no negative setup or hold slack | all eleven units pass at full size: every net routed, 0 router DRC, worst setup 74.8 ps (dml1) and worst hold 9.1 ps (dml2, fast corner) | `pnr UNIT=<unit>` |
-| Routed netlist of each unit against the RTL | equivalent | all eleven equivalent | `equiv UNIT=<unit>` |
-| Synthesized block through a top-level test (`frames` on two short frames) | records and cubes equal to the model | 4 records bit-exact, both cubes equal (4,160 units per frame), 333,187 cycles in 2,207 s | `gate-test` |
-| Synthesized block started from X, control outputs after reset | every control output known | every control output known in all 2,152 checked cycles, after a 1-cycle and a 4-cycle reset | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | 30, at most two waived | 29 killed, 1 waived as proved equivalent | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound) | all pass | 12 of 12 pass, 11 unbounded by k-induction, 1 bounded at depth 24 | `formal` |
+The format column names the cube format that a figure belongs to. Accuracy
+figures marked as model figures come from the bit-accurate reference model,
+whose DML and cube arithmetic the top-level tests check bit for bit against the
+RTL.
 
-The accuracy, rate, latency and model figures were measured on commit 856c5f1,
-whose RTL differs from the release only by the two registers of dml2 named
-above. `synth`, `gate-test`, `gate-xstart` and the CI figures (coverage,
-mutants, formal) were measured on the release RTL of commit bf35af4, and the
-layout figures on the commits of the layout table. `top-overflow` (4,096 of
-8,192 detections kept, every record bit-exact) and `top-model-full` (23 of 23
-model checks) passed on commit 856c5f1, and `top-resets-all` (all six reset
-cases, every record bit-exact) on commit bf35af4.
+| Figure | Format | Target | Measured | Make target |
+| --- | --- | --- | --- | --- |
+| Range-Doppler chain SQNR, off-bin full-scale tone, slot 11 near Doppler 63 | 16-bit | at least 70 dB | 74.46 dB | `sqnr` |
+| Range-Doppler chain SQNR, worst channel over 60 tones (0 to -30 dB, five range and Doppler bin offsets, two phases) | BFP | at least 38 dB | 37.18 dB, missed (see known issues); 39.13 dB over all channels together; range-cube encode alone 42.00 dB, Doppler-cube encode alone 38.99 dB | `sqnr-bfp` |
+| DML scalar-product PSNR over all 256 vectors | both | at least 90 dB | 99.13 dB | `dml-psnr` |
+| Single-target argmax equal to the double-precision model at 10 dB | 16-bit | at least 99%, rest within one index | 100% of 1,050 | `dml-single` |
+| Single-target argmax, snapshots through the BFP encode and decode (model) | BFP | at least 99%, rest within one index | 100% of 1,050 | `dml-single-bfp` |
+| Two-target decision and indices, pairs 0.7 beamwidths apart at 20 dB | 16-bit | at least 98% of 2,000 | 99.60% (model decides two in 100%) | `dml-pair` |
+| Two-target decision and indices, snapshots through the BFP encode and decode (model) | BFP | at least 98% of 2,000 | 98.65% (double precision decides two in 100%) | `dml-pair-bfp` |
+| Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | 16-bit | at most 5,000,000 cycles | 3,197,548 cycles, 4,096 records bit-exact | `latency` |
+| The same frame | BFP | at most 5,000,000 cycles | 3,197,794 cycles, 4,096 records bit-exact | `latency-bfp` |
+| Frame latency at the request cap, full-size frame, 7,977 candidates with 4,096 kept, all wanting two targets and 2,048 requested, memory latency 80 to 120 | 16-bit | at most 5,000,000 cycles | 4,505,236 cycles (release 1.0), 4,096 records and the summary bit-exact | `latency-cap` |
+| The same frame | BFP | at most 5,000,000 cycles | 4,505,404 cycles, 4,096 records and the summary bit-exact | `latency-cap-bfp` |
+| Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.0 | `doppler-rate`, `doppler-rate-bfp` |
+| AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152 | `latency`, `latency-bfp` |
+| Line and branch coverage of the RTL, CI tests | both | 90% each, every cover point hit | 99.0% of lines, 99.8% of branches, 33 of 33 cover points hit | `coverage` |
+| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5% | both | 0 ps or more | +0.02 ps at high effort, 878,281 cells, 497 RAM macros (-4.2 ps at medium effort) | `synth` |
+| Setup slack of each unit before layout, as above | both | 0 ps or more | every unit, 1.1 to 38.3 ps (table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
+| Layout of every unit, slow and fast corners | both | all nets routed, no DRC, no negative setup or hold slack | all eleven units pass at full size: every net routed, 0 router DRC, worst setup 58.3 ps (doppler) and worst hold 9.5 ps (dml2, fast corner) | `pnr UNIT=<unit>` |
+| Routed netlist of each unit against the RTL | both | equivalent | all eleven equivalent | `equiv UNIT=<unit>` |
+| Synthesized block through a top-level test (`frames` on a short case of two frames in each format) | both | records and cubes equal to the model | 16-bit: 4 records, 4,160 units per frame, 333,190 cycles in 1,236 s; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 1,257 s; all equal | `gate-test` |
+| Synthesized block started from X, control outputs after reset | both | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles) | `gate-xstart` |
+| Deliberate one-line RTL faults caught by their tests | both | 30, then six for the BFP format, at most two waived | 35 killed, 1 waived as proved equivalent | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode) | both | all pass | 13 of 13 pass | `formal` |
+| `.ci/run` on a clean clone with an empty HOME, idle 8-core machine | both | about 30 minutes | CI_TIME | `.ci/run` |
+
+The figures were measured on these commits, whose RTL is the same as that of
+the release: `sqnr`, `sqnr-bfp`, `doppler-rate`, `doppler-rate-bfp` and the
+`dml-*` figures on 2332d2e; the latency runs on 3c5f9ea; `synth`, `gate-test`
+and `gate-xstart` on c1884a6; `synth-unit` on 234b4c5; coverage on 234b4c5;
+layout on the commits of the layout table; `latency-cap` on the release 1.0 RTL
+(commit 856c5f1, before the BFP format); mutants, formal and the CI time on
+CI_COMMIT. `top-overflow_bfp` (4,096 of 8,192 detections kept, every record
+bit-exact) passed on 703af9c.
 
 ## Known issues
 
