@@ -242,6 +242,18 @@ def check_double(spec, cube, rc, windows, steps, got_units, stats):
     return worst <= 1.0
 
 
+def check_map(got, nci, problems):
+    """Compare the NCI map entries written with the model's."""
+    if got["nci"] != nci:
+        wrong = [a for a in nci if got["nci"].get(a) != nci[a]]
+        extra = [a for a in got["nci"] if a not in nci]
+        problems.append(f"map differs at {len(wrong)} entries, {len(extra)} extra"
+                        + (f", first {wrong[0]}: got {got['nci'].get(wrong[0])} expected {nci[wrong[0]]}"
+                           if wrong else ""))
+    if got["dup_nci"]:
+        problems.append(f"{got['dup_nci']} map entries written twice")
+
+
 def check_bfp_frame(spec, got, words, windows, steps, codec):
     """BFP frame: tiles decoded by the reference decoder, the 16-bit Doppler model, and
     cube blocks from the reference encoder."""
@@ -289,14 +301,7 @@ def check_bfp_frame(spec, got, words, windows, steps, codec):
                 mismatches += 1
     if mismatches:
         problems.append(f"{mismatches} blocks differ from the model")
-    if got["nci"] != nci:
-        wrong = [a for a in nci if got["nci"].get(a) != nci[a]]
-        extra = [a for a in got["nci"] if a not in nci]
-        problems.append(f"map differs at {len(wrong)} entries, {len(extra)} extra"
-                        + (f", first {wrong[0]}: got {got['nci'].get(wrong[0])} expected {nci[wrong[0]]}"
-                           if wrong else ""))
-    if got["dup_nci"]:
-        problems.append(f"{got['dup_nci']} map entries written twice")
+    check_map(got, nci, problems)
     expected_events = {"OVF": events, "TRE": len(zero_tiles), "TFE": len(format_tiles),
                        "DWE": len(set(spec["error_cells"]))}
     for kind, count in expected_events.items():
@@ -348,14 +353,7 @@ def check_frame(index, spec, got, rc, windows, steps, codec=None):
             mismatches += 1
     if mismatches:
         problems.append(f"{mismatches} units differ from the model")
-    if got["nci"] != nci:
-        wrong = [a for a in nci if got["nci"].get(a) != nci[a]]
-        extra = [a for a in got["nci"] if a not in nci]
-        problems.append(f"map differs at {len(wrong)} entries, {len(extra)} extra"
-                        + (f", first {wrong[0]}: got {got['nci'].get(wrong[0])} expected {nci[wrong[0]]}"
-                           if wrong else ""))
-    if got["dup_nci"]:
-        problems.append(f"{got['dup_nci']} map entries written twice")
+    check_map(got, nci, problems)
     expected_events = {"OVF": events, "TRE": len(spec["error_tiles"]),
                        "DWE": len(set(spec["error_cells"]))}
     for kind, count in expected_events.items():
