@@ -72,6 +72,6 @@ changed by these results. None of these issues corrupts data or hangs the block.
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is
        waived as equivalent, proved with ``dv/mutants/prove.py``.
    * - CI run time
-     - ``.ci/run`` took 3,097 s on the release commit, with layout and the
-       gate-level test on the same eight cores. The half-hour aim of CI was not
-       shown by a run on an idle machine.
+     - ``.ci/run`` took 1,591 s on an idle eight-core machine with an empty
+       HOME (commit a5ffdc6), inside the half-hour aim. On a machine with two
+       cores it will take longer.

@@ -153,7 +153,7 @@ RTL.
 | Synthesized block started from X, control outputs after reset | both | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles) | `gate-xstart` |
 | Deliberate one-line RTL faults caught by their tests | both | 30, then six for the BFP format, at most two waived | 35 killed, 1 waived as proved equivalent | `mutants` |
 | Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode) | both | all pass | 13 of 13 pass | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, idle 8-core machine | both | about 30 minutes | CI_TIME | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, idle 8-core machine | both | about 30 minutes | 1,591 s (lint, coverage with 25 tests, elab, formal 13 of 13, mutants 36 of 36) | `.ci/run` |
 
 The figures were measured on these commits, whose RTL is the same as that of
 the release: `sqnr`, `sqnr-bfp`, `doppler-rate`, `doppler-rate-bfp` and the
@@ -161,7 +161,7 @@ the release: `sqnr`, `sqnr-bfp`, `doppler-rate`, `doppler-rate-bfp` and the
 and `gate-xstart` on c1884a6; `synth-unit` on 234b4c5; coverage on 234b4c5;
 layout on the commits of the layout table; `latency-cap` on the release 1.0 RTL
 (commit 856c5f1, before the BFP format); mutants, formal and the CI time on
-CI_COMMIT. `top-overflow_bfp` (4,096 of 8,192 detections kept, every record
+a5ffdc6, after which only a Doppler test script and documents changed. `top-overflow_bfp` (4,096 of 8,192 detections kept, every record
 bit-exact) passed on 703af9c.
 
 ## Known issues
