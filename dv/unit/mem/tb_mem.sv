@@ -240,6 +240,21 @@ module tb_mem;
     end
   endtask
 
+  // Flood with short transfers to fill the outstanding limits
+  task automatic set_flood();
+    arready_pct                 = 100;
+    awready_pct                 = 100;
+    wready_pct                  = 100;
+    rvalid_pct                  = 100;
+    bvalid_pct                  = 100;
+    lat_min                     = 110;
+    lat_max                     = 120;
+    max_inflight[ID_SNAP_READ]  = 64;
+    max_inflight[ID_RING_WRITE] = 64;
+    foreach (data_pct[i]) data_pct[i] = 100;
+    set_traffic(0, 100, 10, 10, 100);
+  endtask
+
   task automatic set_traffic(int tile, int snap, int rc, int dc, int ring);
     gen_pct[ID_TILE_READ]  = tile;
     gen_pct[ID_SNAP_READ]  = snap;
@@ -399,18 +414,7 @@ module tb_mem;
         max_inflight[i] = rand_range(2, 12);
       end
       if (phase == 2) begin
-        // Flood with short transfers to fill the outstanding limits
-        arready_pct                 = 100;
-        awready_pct                 = 100;
-        wready_pct                  = 100;
-        rvalid_pct                  = 100;
-        bvalid_pct                  = 100;
-        lat_min                     = 110;
-        lat_max                     = 120;
-        max_inflight[ID_SNAP_READ]  = 64;
-        max_inflight[ID_RING_WRITE] = 64;
-        foreach (data_pct[i]) data_pct[i] = 100;
-        set_traffic(0, 100, 10, 10, 100);
+        set_flood();
       end else begin
         lat_min = 80;
         lat_max = 120;
@@ -528,16 +532,7 @@ module tb_mem;
       case (phase)
         2: begin
           set_owners(0);
-          arready_pct                 = 100;
-          awready_pct                 = 100;
-          wready_pct                  = 100;
-          rvalid_pct                  = 100;
-          bvalid_pct                  = 100;
-          lat_min                     = 110;
-          max_inflight[ID_SNAP_READ]  = 64;
-          max_inflight[ID_RING_WRITE] = 64;
-          foreach (data_pct[i]) data_pct[i] = 100;
-          set_traffic(0, 100, 10, 10, 100);
+          set_flood();
         end
         4: begin
           set_owners(0);
