@@ -12,6 +12,7 @@ means clamp to the range of an n-bit two's complement value.
 .. include:: datapath/doppler.rst
 .. include:: datapath/cfar.rst
 .. include:: datapath/snap.rst
+.. include:: datapath/ddm.rst
 .. include:: datapath/bf.rst
 .. include:: datapath/dml.rst
 .. include:: datapath/bfp.rst

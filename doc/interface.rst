@@ -306,7 +306,7 @@ is free.
 Configuration
 -------------
 
-The registers that describe a frame form the pending set at 0x100 to 0x160.
+The registers that describe a frame form the pending set at 0x100 to 0x16C.
 Writing 1 to ``CTRL.COMMIT`` arms the pending set, and the next admitted frame
 takes it as the active set. At every frame admission the active set is copied
 into the context of the frame's slot, so a configuration that you commit once
@@ -318,6 +318,11 @@ From a commit until the admission that takes the armed set, ``STATUS.ARMED`` is
 always allowed. A commit is refused with PSLVERR, and nothing is armed, when the
 pending geometry breaks the limits above. A commit while ``STATUS.ARMED`` is 1
 is accepted and changes nothing.
+
+A frame start that waits for its slot (see `Sequencing`_) is not admitted
+until it leaves the input buffer, so a commit decided while it waits arms the
+set for that frame. This is how a change of mode or format meets a frame that
+is already waiting.
 
 A commit or a pending-set write that is decided in the cycle of a frame
 admission (see `Registers`_) is judged on the state before that admission. So a
@@ -587,6 +592,93 @@ format halves every cube transfer:
      - 24
      - 12
 
+MIMO mode
+---------
+
+Each frame is sent in one of two MIMO modes, chosen by ``MIMO_MODE.DDM`` in its
+configuration. In TDM-MIMO (``DDM`` = 0, the reset value) one transmitter is on
+in each chirp, as the sections above describe. In Doppler-division MIMO (DDM,
+``DDM`` = 1) every transmitter is on in every chirp, and the front end gives
+transmitter ``t`` the phase code ``exp(j 2 pi c t / M)`` on chirp ``c``, where
+``M`` is the number of Doppler sub-bands. Transmitter ``t`` occupies sub-band
+``t``, and the sub-bands ``N_ddm`` to ``M - 1`` carry no transmitter. The mode
+is part of the frame's context like the cube format, so frames of both modes
+and both formats can be in flight together. TDM frames are not affected by
+anything in this section, and their records keep the DDM fields at zero.
+
+Geometry and stream
+~~~~~~~~~~~~~~~~~~~
+
+A DDM frame is streamed and stored as a TDM frame of ``M`` slots. Write ``M``
+to ``N_TX`` and the number of transmitters ``N_ddm`` to ``N_DDM``. Chirp ``c``
+is sent as loop ``c / M`` (integer part) and slot ``c mod M``, so the line order,
+both cube layouts and both cube formats are those of a TDM frame with
+``N_tx = M``, and ``N_LOOP`` counts chirps in groups of ``M``.
+
+.. list-table:: DDM geometry limits
+   :header-rows: 1
+
+   * - Symbol
+     - Register
+     - Range
+   * - ``M``
+     - ``N_TX``
+     - 2 to 12
+   * - ``N_ddm``
+     - ``N_DDM``
+     - 1 to ``M - 1``
+
+A commit with ``MIMO_MODE.DDM`` = 1 and a geometry outside these limits is
+refused like any bad geometry. ``N_DDM`` is not checked in a TDM commit.
+
+Tables for a DDM frame
+~~~~~~~~~~~~~~~~~~~~~~
+
+Load the phase-step table (table 2) with ``round(2^24 p / (128 M))`` for slot
+``p`` = 0 to ``M - 1``, which is the TDM formula with ``M`` slots. The Doppler
+stage then leaves, for every receiver ``x``, range bin ``r`` and Doppler bin
+``d``, the corrected outputs ``Y_p`` of the ``M`` slots, and the last radix-``M``
+step of a ``128 M``-point Doppler transform over all chirps is done per
+detection by the demultiplexer in snapshot fetch:
+
+``X_x(q) = sum over p of Y_p exp(-j 2 pi p q / M)``, for sub-band ``q`` = 0 to ``M - 1``.
+
+The NCI map sums the power of all ``16 M`` channels of a cell, which is the
+power of all ``M`` sub-bands folded onto one 128-bin spectrum, so CFAR works on
+the folded map, and every copy of a target lands in the same cell.
+
+The demultiplexer picks the rotation ``q0``, the sub-band of transmitter 0, as
+the one whose empty sub-bands hold the least power. It hands on the channels of
+a TDM-like snapshot of ``N_ddm`` transmitters: channel ``v = 16 t + x`` for
+``t`` < ``N_ddm`` is ``X_x((q0 + t) mod M)``, and channels from ``16 N_ddm`` up
+are zero. Program the channel map (table 3) and the calibration table (table 4)
+for this array of ``16 N_ddm`` channels, exactly as for a TDM array of
+``N_ddm`` transmit slots.
+
+The demultiplexed channels are scaled per detection by the exponent ``e``
+(``X`` times ``2^-e``, see :doc:`datapath`), and the block takes ``e`` into
+account wherever it compares a row with the CFAR noise estimate. Each
+demultiplexed channel carries the noise of ``M`` slot channels, so the CFAR
+estimate ``N`` of a DDM cell holds the per-channel noise 16 times, against
+``16 N_tx`` times in TDM. Program ``DML_TAU_NOISE`` of a DDM frame with 16
+channels in the formula of :doc:`datapath` (4,104 where a TDM frame of 12
+slots uses 342).
+
+Record fields
+~~~~~~~~~~~~~
+
+A DDM record carries, next to the folded Doppler bin ``d``, the full Doppler
+index ``d_s + 128 q0`` in ``128 M`` bins, with ``d_s`` the signed folded bin
+(``d`` for ``d`` < 64 and ``d - 128`` otherwise), wrapped to the signed range
+``-64 M`` to ``64 M - 1``. It also carries ``q0``, the exponent ``e``, and
+record flag 7, which marks a weak rotation: the empty-band power of the
+second-best rotation is within the factor ``DDM_WEAK`` of the best. The frame
+summary of a DDM frame has flag 9 set.
+
+A DDM record whose snapshot read failed, or whose BFP snapshot had a format
+error, is flagged and zeroed as in TDM. Its rotation and exponent are 0, flag 7
+is 0, and its full Doppler index is ``d_s``.
+
 Descriptor ring
 ---------------
 
@@ -636,7 +728,7 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
      - number of targets, 1 or 2
    * - 63:56
      - flags
-     - bit 0 edge, 1 snapshot read error, 2 two-target hypothesis requested, 3 request not made because of the cap, 4 FFT saturation in the frame, 5 tile read error in the frame, 6 snapshot format error
+     - bit 0 edge, 1 snapshot read error, 2 two-target hypothesis requested, 3 request not made because of the cap, 4 FFT saturation in the frame, 5 tile read error in the frame, 6 snapshot format error, 7 weak DDM rotation
    * - 71:64
      - az_index
      - steering index of the target, or of the first target of a pair
@@ -661,6 +753,15 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
    * - 159:144
      - noise
      - CFAR noise estimate in the NCI map format
+   * - 171:160
+     - doppler_full
+     - signed, full Doppler index of a DDM record in ``128 M`` bins; zero in TDM
+   * - 179:176
+     - rotation
+     - DDM rotation ``q0``, the sub-band of transmitter 0; zero in TDM
+   * - 188:184
+     - ddm_exp
+     - signed, demultiplexer exponent ``e`` of a DDM record; zero in TDM
 
 For a record whose snapshot read failed, or whose BFP snapshot had a format
 error, the count is 1, the read error flag is set, and az_index, az_frac, az_index2, el_beam, el_frac and beam_snr are zero.
@@ -697,9 +798,9 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
    * - 108:96
      - requests
      - two-target requests made
-   * - 120:112
+   * - 121:112
      - flags
-     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read
+     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read, 9 DDM frame
    * - 143:128
      - range_sat
      - range FFT saturation events of the frame, saturating count
@@ -764,6 +865,8 @@ Errors
      - that tile's samples are used as zero, the frame's summary is flagged, ``ERR_STATUS.TILE_READ``
    * - BFP block with an exponent above 9 in a tile or snapshot read
      - handled as a read error of that transfer, and also ``ERR_STATUS.FORMAT``, ``CNT_FORMAT_ERRORS``, summary flag 8, and record flag 6 for a snapshot (see `Cube format`_)
+   * - read or format error on a snapshot of a DDM frame
+     - as in TDM, with rotation 0, exponent 0 and the full Doppler index equal to the signed folded bin
    * - write error on a cube
      - ``ERR_STATUS.CUBE_WRITE``, the summary is flagged
    * - write error on a ring entry
@@ -774,7 +877,7 @@ Errors
      - the lowest-SNR detections are dropped, ``ERR_STATUS.LIST_OVERFLOW``, counted in the summary
    * - memory request from a client that does not own the buffer
      - refused, ``ERR_STATUS.OWNER``
-   * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry
+   * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry (DDM geometry included)
      - PSLVERR, no effect
 
 Registers
@@ -824,8 +927,8 @@ decided in the first cycle after the reset (see `Resets`_).
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D520101
-     - bits 31:16 block identifier 0x4D52, 15:8 major version 1, 7:0 minor version 1
+     - 0x4D520102
+     - bits 31:16 block identifier 0x4D52, 15:8 major version 1, 7:0 minor version 2
    * - 0x004
      - ``CTRL``
      - RW
@@ -1065,6 +1168,18 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - ``CUBE_FORMAT``
      - 0
      - bit 0 BFP, 1 for the block-floating-point format of both cubes
+   * - 0x164
+     - ``MIMO_MODE``
+     - 0
+     - bit 0 DDM, 1 for Doppler-division MIMO
+   * - 0x168
+     - ``N_DDM``
+     - 1
+     - bits 3:0, transmitters of a DDM frame
+   * - 0x16C
+     - ``DDM_WEAK``
+     - 0x0400
+     - bits 15:0, weak-rotation factor, unsigned with 8 fraction bits
 
 An access to any other address gets PSLVERR. A write to a read-only register
 gets PSLVERR and has no effect.
@@ -1089,6 +1204,8 @@ Meeting points
      - the frame start waits in the input buffer, ``CNT_STALL`` counts until the slot is released, and ``s_axis_tready`` is low once the buffer is full
    * - first commit while beats wait in the input buffer
      - the beats are judged on the state after the commit, like every later beat
+   * - commit while a frame start waits for its slot
+     - the waiting frame takes the armed set at its admission
    * - ``RING_TAIL`` write decided while the writer checks for room
      - the writer uses the tail of the previous cycle
    * - counter read decided as it updates, W1C write decided as an event sets the bit

@@ -259,10 +259,13 @@ noise entry ``w`` decoded to ``n`` in the NCI map format (``m`` when ``e`` = 0
 and ``(2048 + m) << (e - 1)`` otherwise, with ``e`` in bits 15:11 and ``m`` in
 bits 10:0), the noise term in the scale of ``P_s`` is
 
-``T_n = floor(tau_n * n * 2^(2b) / 2^12)``
+``T_n = floor(tau_n * n * 2^(2(b - e_d)) / 2^12)``
 
-with ``tau_n`` = ``DML_TAU_NOISE`` and ``b`` the block exponent (negative ``b``
-included). The two-target hypothesis is wanted when the row has no read error,
+with ``tau_n`` = ``DML_TAU_NOISE``, ``b`` the block exponent and ``e_d`` the
+DDM exponent of the detection (the ``ddm_exp`` field of its elements, 0 in
+TDM), negative exponents included. ``e_d`` is used here only: ``E'``, ``P_s``
+and the values that DML2 compares stay in the normalized scale of the
+detection, so the product buffer needs no exponent. The two-target hypothesis is wanted when the row has no read error,
 ``edge_hit`` is 0, and both
 
 ``R1 * 2^16 > tau_1 * E'`` (``tau_1`` = ``DML_TAU1``) and ``R1 > T_n``
@@ -413,7 +416,9 @@ multiple ``k`` of the expected residual you program
 ``DML_TAU_NOISE = round(4096 k (63 / 256) K^2 16 |c|^2 / N_ch)``
 
 which is 342 for ``k`` = 1.5, ``|c|`` = 1 and ``N_ch`` = 192. For fewer
-transmit slots, raise it in proportion to ``192 / N_ch``. With these values no
+transmit slots, raise it in proportion to ``192 / N_ch``. In a DDM frame each
+demultiplexed channel carries ``N * 2^(-2 e_d) / 16``, so ``N_ch`` is 16 there
+and the value is 4,104 for ``k`` = 1.5, whatever ``M`` and ``N_ddm``. With these values no
 single target at 10 dB requested DML2 in 400 trials, and the few single targets
 near 15 to 20 dB that pass both terms have a ratio ``(E' - P1) / (E' - C2)``
 below 2. Pairs at 20 dB have a ratio above 7, so ``tau_2`` = 4 lies between

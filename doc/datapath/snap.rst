@@ -22,6 +22,10 @@ first ``ceil(N_tx / 4)`` groups of 128 bytes are read. Block ``t`` is decoded
 into channels ``16 t`` to ``16 t + 15`` as the block floating point section
 gives, and the channels of groups that were not read are zero.
 
+In a DDM frame the snapshot passes through the demultiplexer of the next
+section, and calibration takes its demultiplexed channels in place of the
+snapshot's own.
+
 Calibrated element
 ~~~~~~~~~~~~~~~~~~
 
@@ -68,9 +72,12 @@ For every detection in list order the unit sends:
 
 - the 72 elements (``mrs_elem_t``) in index order 0 to 71 on both ``bf_elem``
   and ``dml_elem``, with ``last`` on element 71 and the detection's
-  ``read_error`` and CFAR ``noise`` on every element,
+  ``read_error``, CFAR ``noise`` and DDM exponent ``ddm_exp`` (0 in TDM) on
+  every element,
 - one ``mrs_meta_t`` with ``is_end`` = 0, the list entry (``mrs_det_t``), the
-  ``read_error`` and ``format_error`` flags, and ``total`` and ``drops`` zero.
+  ``read_error`` and ``format_error`` flags, the demultiplexer result ``ddm``
+  (rotation, exponent, weak flag and full Doppler index, all zero in TDM), and
+  ``total`` and ``drops`` zero.
 
 The two element streams carry identical data, and each consumer has its own
 ``ready``, so one of them can run ahead of the other by the depth of its
@@ -91,4 +98,5 @@ starts. BFP blocks are decoded as they arrive, so a BFP snapshot has landed two
 cycles after its last beat. Calibration produces one element per cycle, so with
 both consumers ready a detection takes 72 cycles once its snapshot has landed.
 This sustains one detection every 256 cycles with memory latencies of 80 to 120
-cycles in both formats.
+cycles in both formats. In a DDM frame the demultiplexer sits between the
+landed snapshot and calibration and keeps the same rate.

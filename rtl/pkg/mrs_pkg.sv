@@ -114,8 +114,24 @@ package mrs_pkg;
   localparam logic [TBL_ID_W-1:0] TBL_PAIR = 3'd6;
   localparam int unsigned TBL_INDEX_W = 16;
 
+  // Doppler-division MIMO: sub-band count in N_TX, transmitters in N_DDM
+  localparam int unsigned DDM_M_MIN = 2;
+  localparam int unsigned DDM_TW_W = 18;
+  localparam int unsigned DDM_TW_FRAC = 16;
+  localparam int unsigned DDM_SUM_W = 37;
+  localparam int unsigned DDM_OUT_BITS = 14;
+  localparam int unsigned DDM_EXP_W = 5;
+  localparam int unsigned DDM_WEAK_W = 16;
+  localparam int unsigned DDM_WEAK_FRAC = 8;
+  localparam int unsigned DDM_POWER_W = 34;
+  localparam int unsigned DDM_EMPTY_W = 37;
+  localparam int unsigned DOPPLER_FULL_W = 12;
+
   // Frame configuration, one copy each for pending, active and the two slot contexts
   typedef struct packed {
+    logic                     ddm;
+    logic [3:0]               n_ddm;
+    logic [DDM_WEAK_W-1:0]    ddm_weak;
     logic                     cube_bfp;
     logic [3:0]               n_tx;
     logic [7:0]               n_loop;
@@ -252,10 +268,19 @@ package mrs_pkg;
     logic [DET_CNT_W-1:0] drops;
   } mrs_det_msg_t;
 
+  // Demultiplexer result of one DDM detection; zero for TDM and for a failed snapshot
+  typedef struct packed {
+    logic                             weak_rotation;
+    logic [TX_W-1:0]                  rotation;
+    logic signed [DDM_EXP_W-1:0]      exp;
+    logic signed [DOPPLER_FULL_W-1:0] doppler_full;
+  } mrs_ddm_res_t;
+
   // Per-detection data from snapshot fetch to the writer
   typedef struct packed {
     logic                 is_end;
     mrs_det_t             det;
+    mrs_ddm_res_t         ddm;
     logic                 format_error;
     logic                 read_error;
     logic [DET_CNT_W-1:0] total;
@@ -269,6 +294,7 @@ package mrs_pkg;
     logic                 last;
     logic                 read_error;
     logic [NCI_W-1:0]     noise;
+    logic signed [DDM_EXP_W-1:0] ddm_exp;
   } mrs_elem_t;
 
   localparam int unsigned FRAC_W = 8;
@@ -326,9 +352,15 @@ package mrs_pkg;
   localparam int unsigned RF_OVERFLOW = 4;
   localparam int unsigned RF_TILE_ERROR = 5;
   localparam int unsigned RF_FORMAT_ERROR = 6;
+  localparam int unsigned RF_WEAK_ROTATION = 7;
 
   typedef struct packed {
-    logic [95:0]              reserved;
+    logic [66:0]              reserved;
+    logic signed [DDM_EXP_W-1:0] ddm_exp;
+    logic [3:0]               reserved_exp;
+    logic [TX_W-1:0]          rotation;
+    logic [3:0]               reserved_rotation;
+    logic signed [DOPPLER_FULL_W-1:0] doppler_full;
     logic [NCI_W-1:0]         noise;
     logic [6:0]               reserved_cfar;
     logic [SNR_W-1:0]         cfar_snr;
@@ -368,7 +400,8 @@ package mrs_pkg;
     logic [15:0]          read_errors;
     logic [15:0]          doppler_overflow_count;
     logic [15:0]          range_overflow_count;
-    logic [6:0]           reserved_flags;
+    logic [5:0]           reserved_flags;
+    logic                 ddm;
     logic                 format_error;
     logic [7:0]           flags;
     logic [2:0]           reserved_req;

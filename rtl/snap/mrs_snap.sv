@@ -457,6 +457,7 @@ module mrs_snap
   assign elem_out.last       = cal_side_q[CAL_LATENCY-1].last;
   assign elem_out.read_error = cal_side_q[CAL_LATENCY-1].read_error;
   assign elem_out.noise      = cal_side_q[CAL_LATENCY-1].noise;
+  assign elem_out.ddm_exp    = '0;
 
   // Buffer the elements for each consumer
   mrs_fifo #(
