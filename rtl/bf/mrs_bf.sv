@@ -12,7 +12,7 @@ module mrs_bf
   localparam int unsigned POWER_W = 32,
   localparam int unsigned RES_DEPTH = 4,
   localparam int unsigned RES_CNT_W = $clog2(RES_DEPTH + 1),
-  localparam int unsigned JOB_W = SHIFT_W + NCI_W,
+  localparam int unsigned JOB_W = SHIFT_W + NCI_W + DDM_EXP_W,
   localparam int unsigned EL_RES_W = EL_POS_W + FRAC_W
 ) (
   input logic                clk,
@@ -24,8 +24,9 @@ module mrs_bf
 
   // Detection scale and noise, from the start of its transform to its SNR
   typedef struct packed {
-    logic [SHIFT_W-1:0] shift;
-    logic [NCI_W-1:0]   noise;
+    logic [SHIFT_W-1:0]          shift;
+    logic [NCI_W-1:0]            noise;
+    logic signed [DDM_EXP_W-1:0] ddm_exp;
   } job_t;
 
   typedef struct packed {
@@ -48,6 +49,7 @@ module mrs_bf
   logic          [    MAG_W-1:0] az_or_bank_q      [2];
   logic          [    MAG_W-1:0] el_or_bank_q      [2];
   logic          [    NCI_W-1:0] noise_bank_q      [2];
+  logic signed   [DDM_EXP_W-1:0] ddm_exp_bank_q    [2];
   mrs_cplx_cal_t                 el_bank_q         [2] [N_EL];
   mrs_cplx_cal_t                 az_rdata;
 
@@ -155,9 +157,10 @@ module mrs_bf
 
   always_ff @(posedge clk) begin
     if (take && elem_in.last) begin
-      az_or_bank_q[wbank_q] <= az_or_next;
-      el_or_bank_q[wbank_q] <= el_or_next;
-      noise_bank_q[wbank_q] <= elem_in.noise;
+      az_or_bank_q[wbank_q]   <= az_or_next;
+      el_or_bank_q[wbank_q]   <= el_or_next;
+      noise_bank_q[wbank_q]   <= elem_in.noise;
+      ddm_exp_bank_q[wbank_q] <= elem_in.ddm_exp;
     end
   end
 
@@ -299,16 +302,17 @@ module mrs_bf
   mrs_bf_snr #(
     .TAG_W(AZ_POS_W)
   ) u_snr (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (peak_valid),
-    .in_power (peak_power),
-    .in_shift (job_out.shift),
-    .in_noise (job_out.noise),
-    .in_tag   (peak_beam),
-    .out_valid(snr_valid),
-    .out_snr  (snr),
-    .out_tag  (snr_beam)
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .in_valid  (peak_valid),
+    .in_power  (peak_power),
+    .in_shift  (job_out.shift),
+    .in_noise  (job_out.noise),
+    .in_ddm_exp(job_out.ddm_exp),
+    .in_tag    (peak_beam),
+    .out_valid (snr_valid),
+    .out_snr   (snr),
+    .out_tag   (snr_beam)
   );
 
   // Elevation peak and refinement
@@ -339,8 +343,9 @@ module mrs_bf
   );
 
   // Keep the scale and noise of each started transform for its SNR
-  assign job_in.shift = az_shift;
-  assign job_in.noise = noise_bank_q[rbank_q];
+  assign job_in.shift   = az_shift;
+  assign job_in.noise   = noise_bank_q[rbank_q];
+  assign job_in.ddm_exp = ddm_exp_bank_q[rbank_q];
 
   mrs_fifo #(
     .WIDTH(JOB_W),

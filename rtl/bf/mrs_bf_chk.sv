@@ -25,8 +25,11 @@ module mrs_bf_chk
 
   localparam int unsigned ELEMS = N_AZ + N_EL;
   localparam int unsigned INDEX_W = $clog2(ELEMS);
+  localparam int DDM_EXP_MAX = 6;
 
-  logic [INDEX_W-1:0] expect_index_q;
+  logic        [  INDEX_W-1:0] expect_index_q;
+  logic                        row_open_q;
+  logic signed [DDM_EXP_W-1:0] row_exp_q;
 
   // Track the element index of the incoming row
   always_ff @(posedge clk) begin
@@ -37,6 +40,21 @@ module mrs_bf_chk
     end
   end
 
+  // Track the DDM exponent of the row
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_open_q <= 1'b0;
+    end else if (elem_valid && elem_ready) begin
+      row_open_q <= !elem_data.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (elem_valid && elem_ready) begin
+      row_exp_q <= elem_data.ddm_exp;
+    end
+  end
+
   // Elements arrive in index order with last on element 71
   a_elem_index :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -44,6 +62,15 @@ module mrs_bf_chk
   a_elem_last :
   assert property (@(posedge clk) disable iff (!rst_n)
     elem_valid |-> elem_data.last == (elem_data.index == INDEX_W'(ELEMS - 1)));
+
+  // The unit takes the DDM exponent from the last element, so every element of
+  // a row must carry the same value
+  a_ddm_exp_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    elem_valid && row_open_q |-> elem_data.ddm_exp == row_exp_q);
+  a_ddm_exp_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    elem_valid |-> elem_data.ddm_exp <= DDM_EXP_W'(DDM_EXP_MAX));
 
   // Results in flight never exceed the result buffer
   a_credit :
@@ -66,5 +93,10 @@ module mrs_bf_chk
   a_idle_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     angle_start |-> full == '0 && jobs == '0 && res_count == '0);
+
+  // Fields that no check reads
+  logic unused_fields;
+
+  assign unused_fields = ^{elem_data.value, elem_data.read_error, elem_data.noise};
 
 endmodule

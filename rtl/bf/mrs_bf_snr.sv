@@ -6,21 +6,24 @@ module mrs_bf_snr
   parameter int unsigned TAG_W = 6,
   localparam int unsigned POWER_W = 32,
   localparam int unsigned SHIFT_W = 5,
+  localparam int unsigned SCALE_W = SHIFT_W + 2,
+  localparam int unsigned SCALE_FRAC = 5,
   localparam int unsigned P_LOG_W = 10,
   localparam int unsigned N_LOG_W = 9,
   localparam int unsigned SUM_W = 12,
   localparam int signed SCALE_OFFSET = 352
 ) (
-  input  logic               clk,
-  input  logic               rst_n,
-  input  logic               in_valid,
-  input  logic [POWER_W-1:0] in_power,
-  input  logic [SHIFT_W-1:0] in_shift,
-  input  logic [  NCI_W-1:0] in_noise,
-  input  logic [  TAG_W-1:0] in_tag,
-  output logic               out_valid,
-  output logic [  SNR_W-1:0] out_snr,
-  output logic [  TAG_W-1:0] out_tag
+  input  logic                        clk,
+  input  logic                        rst_n,
+  input  logic                        in_valid,
+  input  logic        [  POWER_W-1:0] in_power,
+  input  logic        [  SHIFT_W-1:0] in_shift,
+  input  logic        [    NCI_W-1:0] in_noise,
+  input  logic signed [DDM_EXP_W-1:0] in_ddm_exp,
+  input  logic        [    TAG_W-1:0] in_tag,
+  output logic                        out_valid,
+  output logic        [    SNR_W-1:0] out_snr,
+  output logic        [    TAG_W-1:0] out_tag
 );
 
   logic        [NCI_EXP_W-1:0] noise_exp;
@@ -32,7 +35,7 @@ module mrs_bf_snr
   logic        [  P_LOG_W-1:0] power_log_q;
   logic        [  N_LOG_W-1:0] base_log_q;
   logic        [NCI_EXP_W-1:0] noise_exp_q;
-  logic        [  SHIFT_W-1:0] shift_q;
+  logic signed [  SCALE_W-1:0] scale_q;
   logic                        zero_q;
   logic        [    TAG_W-1:0] log_tag_q;
   logic signed [    SUM_W-1:0] sum;
@@ -71,13 +74,13 @@ module mrs_bf_snr
     power_log_q <= power_log;
     base_log_q  <= base_log;
     noise_exp_q <= noise_exp;
-    shift_q     <= in_shift;
+    scale_q     <= signed'(SCALE_W'(in_shift)) + SCALE_W'(in_ddm_exp);
     zero_q      <= (in_power == '0);
     log_tag_q   <= in_tag;
   end
 
-  // L(P) + 32 e + 128 - L(noise), with e = B - 15
-  assign sum = SUM_W'(power_log_q) + SUM_W'({shift_q, 5'b0}) - SUM_W'(SCALE_OFFSET)
+  // L(P) + 32 (e + e_d) + 128 - L(noise), with e = B - 15
+  assign sum = SUM_W'(power_log_q) + (SUM_W'(scale_q) <<< SCALE_FRAC) - SUM_W'(SCALE_OFFSET)
              - SUM_W'(base_log_q)
              - ((noise_exp_q == '0) ? '0 : SUM_W'({noise_exp_q - 1'b1, 4'b0}));
 

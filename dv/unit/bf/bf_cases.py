@@ -28,6 +28,23 @@ def random_noise(rng):
     return rng.randrange(32) << 11 | rng.randrange(2048)
 
 
+def random_ddm_exp(rng):
+    return rng.randint(model.DDM_EXP_MIN, model.DDM_EXP_MAX)
+
+
+def raw_snr(res, noise, ddm_exp):
+    """Beam SNR before the clamp, from the model's peak power and exponent."""
+    p_az = res["az_power"][res["az_beam"]]
+    return (model.log2_fixed(p_az) + 32 * (res["e_az"] + ddm_exp) + 128
+            - model.log2_fixed(model.nci_decode(noise)))
+
+
+def noise_for_snr(elements, target):
+    """NCI entry that brings the TDM beam SNR of a row closest to target."""
+    res = model.beamform(elements, 0)
+    return min(range(1 << 16), key=lambda n: (abs(raw_snr(res, n, 0) - target), n))
+
+
 def tone(rng, n, freq, amplitude, noise_lsb):
     phase = rng.uniform(0, 2 * math.pi)
     out = []
@@ -126,6 +143,48 @@ def scenario(rng, case):
         ]
         for row in rows:
             yield [(clip(i), clip(q)) for i, q in row], random_noise(rng), 0, {}
+    elif kind == "ddm_random":
+        extremes = [model.DDM_EXP_MIN, model.DDM_EXP_MAX]
+        for n in range(count):
+            ddm_exp = extremes[n] if n < len(extremes) else random_ddm_exp(rng)
+            yield random_row(rng), random_noise(rng), 0, {"ddm_exp": ddm_exp}
+    elif kind == "ddm_tones":
+        for n in range(count):
+            ddm_exp = model.DDM_EXP_MIN + n % (model.DDM_EXP_MAX - model.DDM_EXP_MIN + 1)
+            az = rng.randrange(64) + rng.uniform(-0.45, 0.45)
+            el = rng.randrange(8) + rng.uniform(-0.45, 0.45)
+            amplitude = 2.0 ** rng.uniform(6, 17.5)
+            noise_lsb = amplitude * 1e-4 + 0.3
+            elements, _, _ = tone_detection(rng, az, el, amplitude, noise_lsb)
+            # A DDM cell sums 16 channels per row channel, scaled by 2^(2 e_d)
+            power = max(1, round(16 * (noise_lsb / 4) ** 2 * 2.0 ** (2 * ddm_exp)))
+            yield (elements, nci_encode(power), 0,
+                   {"tone": True, "az_freq": az, "el_freq": el, "ddm_exp": ddm_exp})
+    elif kind == "ddm_clamp":
+        strong, _, _ = tone_detection(rng, 12.0, 4.0, 300000.0, 0.0)
+        weak, _, _ = tone_detection(rng, 40.0, 6.0, 40.0, 0.0)
+        # (row, TDM SNR before the clamp, e_d, clamp expected at e_d = 0, at e_d)
+        targets = [
+            (strong, 400, model.DDM_EXP_MIN, None, 0),
+            (strong, 400, model.DDM_EXP_MAX, None, 511),
+            (strong, 700, model.DDM_EXP_MIN, 511, None),
+            (weak, -100, model.DDM_EXP_MAX, 0, None),
+            (weak, -20, 1, 0, None),
+            (strong, 500, -1, None, None),
+        ]
+        for row, target, ddm_exp, tdm_clamp, ddm_clamp in targets:
+            noise = noise_for_snr(row, target)
+            tdm = model.beamform(row, noise)["beam_snr"]
+            ddm = model.beamform(row, noise, ddm_exp)["beam_snr"]
+            raw = raw_snr(model.beamform(row, noise), noise, ddm_exp)
+            if ((tdm_clamp is None) != (0 < tdm < 511) or (tdm_clamp not in (None, tdm))
+                    or (ddm_clamp is None) != (0 < ddm < 511) or (ddm_clamp not in (None, ddm))):
+                sys.exit(f"bf cases: SNR target {target} with e_d {ddm_exp} gives {tdm} in TDM "
+                         f"and {ddm} in DDM")
+            print(f"bf cases: e_d {ddm_exp:3d} moves the beam SNR from {tdm} to {ddm} "
+                  f"(unclamped {raw})")
+            yield row, noise, 0, {"ddm_exp": ddm_exp}
+        yield [(0, 0)] * ELEMS, random_noise(rng), 0, {"ddm_exp": model.DDM_EXP_MIN}
     elif kind == "snr_clamp":
         strong, _, _ = tone_detection(rng, 5.0, 3.0, 400000.0, 0.0)
         weak, _, _ = tone_detection(rng, 9.0, 2.0, 3.0, 0.0)
@@ -146,12 +205,14 @@ def main():
     for case in spec["cases"]:
         rng = random.Random(case["seed"])
         for elements, noise, read_error, info in scenario(rng, case):
-            res = model.beamform(elements, noise)
+            res = model.beamform(elements, noise, info.get("ddm_exp", 0))
             detections.append((elements, noise, read_error, res, info))
+    digits = (model.ELEM_BITS + 3) // 4
     with open(os.path.join(out_dir, "elems.hex"), "w") as f:
-        for elements, noise, read_error, _, _ in detections:
+        for elements, noise, read_error, _, info in detections:
             for index, value in enumerate(elements):
-                f.write(f"{model.pack_element(value, index, read_error, noise):017x}\n")
+                word = model.pack_element(value, index, read_error, noise, info.get("ddm_exp", 0))
+                f.write(f"{word:0{digits}x}\n")
     with open(os.path.join(out_dir, "expect.hex"), "w") as f:
         for _, _, _, res, _ in detections:
             f.write(f"{model.pack_result(res):07x}\n")

@@ -15,10 +15,6 @@ FRAC_TOLERANCE = 2
 SNR_TOLERANCE = 3
 
 
-def signed(v, bits):
-    return v - (1 << bits) if v >> (bits - 1) & 1 else v
-
-
 def load_elements(path, count):
     rows = []
     with open(path) as f:
@@ -26,8 +22,8 @@ def load_elements(path, count):
     for d in range(count):
         row = []
         for word in words[d * ELEMS:(d + 1) * ELEMS]:
-            value = word >> 25
-            row.append(complex(signed(value & 0xFFFFF, 20), signed(value >> 20, 20)))
+            i, q = model.unpack_value(word)
+            row.append(complex(i, q))
         rows.append(np.array(row) / 4.0)
     return rows
 
@@ -86,11 +82,11 @@ def main():
                 print(f"bf check: detection {d} el {res['el_beam']} {res['el_frac']}, double "
                       f"precision {k0} {frac} (tone at {meta['el_freq']:.3f})")
 
-        # Beam SNR against the exact logs
+        # Beam SNR against the exact logs, the row scaled back by 2^e_d
         peak = az_power[res["az_beam"]]
         noise = model.nci_decode(meta["noise"])
         if peak > 0 and noise > 0:
-            snr = 16 * (np.log2(peak) - np.log2(noise))
+            snr = 16 * (np.log2(peak) + 2 * meta.get("ddm_exp", 0) - np.log2(noise))
             if 8 < snr < 500:
                 snr_error.append(res["beam_snr"] - snr)
                 if abs(res["beam_snr"] - snr) > SNR_TOLERANCE:

@@ -5,6 +5,10 @@ import math
 N_AZ = 64
 N_EL = 8
 CAL_W = 20
+DDM_EXP_W = 5
+DDM_EXP_MIN = -16
+DDM_EXP_MAX = 6
+ELEM_BITS = 2 * CAL_W + 7 + 1 + 1 + 16 + DDM_EXP_W
 
 # Twiddles W[t] = round(16384 * exp(-2 pi i t / 64)), t = 0 to 31
 TWIDDLE = [(round(16384 * math.cos(2 * math.pi * t / 64)),
@@ -115,8 +119,9 @@ def elevation(powers):
     return k0, max(-128, min(127, frac))
 
 
-def beamform(elements, noise):
-    """elements: 72 (I, Q) pairs of 20-bit signed values; noise: NCI entry."""
+def beamform(elements, noise, ddm_exp=0):
+    """elements: 72 (I, Q) pairs of 20-bit signed values; noise: NCI entry;
+    ddm_exp: DDM exponent e_d of the detection (0 in TDM)."""
     az, e_az = fft(elements[:N_AZ])
     el, _ = fft(elements[N_AZ:N_AZ + N_EL])
     az_power = [power(z) for z in az]
@@ -128,7 +133,8 @@ def beamform(elements, noise):
     if p_az == 0:
         snr = 0
     else:
-        snr = log2_fixed(p_az) + 32 * e_az + 128 - log2_fixed(nci_decode(noise))
+        snr = (log2_fixed(p_az) + 32 * (e_az + ddm_exp) + 128
+               - log2_fixed(nci_decode(noise)))
         snr = max(0, min(511, snr))
     return {"az_beam": az_beam, "el_beam": el_beam, "el_frac": el_frac, "beam_snr": snr,
             "az_power": az_power, "el_power": el_power, "e_az": e_az}
@@ -146,12 +152,21 @@ def unpack_result(word):
             "el_frac": frac - 256 if frac & 0x80 else frac, "beam_snr": word & 0x1FF}
 
 
-def pack_element(value, index, read_error, noise):
-    """mrs_elem_t: value.q, value.i, index, last, read_error, noise from the top."""
+def unpack_value(word):
+    """(I, Q) of a packed element."""
+    value = word >> (ELEM_BITS - 2 * CAL_W)
+    mask = (1 << CAL_W) - 1
+    return tuple(((part & mask) ^ (1 << (CAL_W - 1))) - (1 << (CAL_W - 1))
+                 for part in (value, value >> CAL_W))
+
+
+def pack_element(value, index, read_error, noise, ddm_exp=0):
+    """mrs_elem_t: value.q, value.i, index, last, read_error, noise, ddm_exp from the top."""
     mask = (1 << CAL_W) - 1
     last = 1 if index == N_AZ + N_EL - 1 else 0
     word = (value[1] & mask) << CAL_W | (value[0] & mask)
     word = word << 7 | index
     word = word << 1 | last
     word = word << 1 | read_error
-    return word << 16 | noise
+    word = word << 16 | noise
+    return word << DDM_EXP_W | (ddm_exp & ((1 << DDM_EXP_W) - 1))

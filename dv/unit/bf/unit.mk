@@ -9,7 +9,10 @@ BF_GEN   := dv/unit/bf/bf_cases.py dv/unit/bf/bf_model.py
 
 UNIT_TESTS += test-bf
 
-.PHONY: test-bf test-bf-log2
+.PHONY: lint-bf test-bf test-bf-log2
+
+lint-bf:
+	$(call lint_unit,bf)
 
 $(BF_SIM): $(BF_SRCS) dv/unit/bf/unit.mk
 	@echo "== bf: build"
