@@ -9,7 +9,9 @@ module mrs_dml1_chk
   input logic                         clk,
   input logic                         rst_n,
   input logic                         take,
+  input logic                         elem_valid,
   input logic                         elem_accept,
+  input mrs_elem_t                    elem_data,
   input logic                         load_x,
   input logic          [  BEXP_W-1:0] bexp,
   input logic                         sweep_on,
@@ -35,6 +37,35 @@ module mrs_dml1_chk
 
   // Largest product magnitude that the arithmetic allows
   localparam int R_BOUND = 76313;
+
+  // Largest exponent that the demultiplexer gives
+  localparam int DDM_EXP_MAX = 6;
+
+  // The load takes the DDM exponent from the last element, so every element of
+  // a row must carry the same value
+  logic                        row_open_q;
+  logic signed [DDM_EXP_W-1:0] row_exp_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      row_open_q <= 1'b0;
+    end else if (elem_accept) begin
+      row_open_q <= !elem_data.last;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (elem_accept) begin
+      row_exp_q <= elem_data.ddm_exp;
+    end
+  end
+
+  a_ddm_exp_row :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    elem_valid && row_open_q |-> elem_data.ddm_exp == row_exp_q);
+  a_ddm_exp_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    elem_valid |-> elem_data.ddm_exp <= DDM_EXP_W'(DDM_EXP_MAX));
 
   // Sweep starts with a slot and room for its context and result
   a_take_slot :
@@ -117,5 +148,11 @@ module mrs_dml1_chk
   a_table_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     tbl_wr && (tbl_id == TBL_DIRECTION) |-> outstanding == '0 && !sweep_on);
+
+  // Fields that no check reads
+  logic unused_fields;
+
+  assign unused_fields = ^{elem_data.value, elem_data.index, elem_data.read_error,
+                           elem_data.noise, result.index, result.frac, result.edge_hit};
 
 endmodule

@@ -23,8 +23,11 @@ module mrs_dml1_load
   localparam int unsigned ACC_STAGE = 6;
   localparam int unsigned FINISH = ACC_STAGE + 7;
   localparam int unsigned TM_W = TAU_W + NCI_MANT_FULL_W;
-  localparam int unsigned SH_W = 7;
-  localparam int unsigned WIDE_W = TM_W + NOISE_SHIFT_MAX;
+  localparam int unsigned SH_W = 8;
+  localparam int unsigned AMOUNT_W = 6;
+  localparam int unsigned LEFT_MAX = LIMIT_W;
+  localparam int unsigned RIGHT_MAX = TM_W;
+  localparam int unsigned WIDE_W = TM_W + LEFT_MAX;
   localparam int unsigned KP_W = KSQ_CHUNK + KSQ_W;
   localparam int unsigned Y_W = KP_W + KSQ_CHUNK + 1;
   localparam int unsigned HALF_W = DML_P_W / 2;
@@ -69,10 +72,11 @@ module mrs_dml1_load
   end
 
   // Store azimuth elements; elevation elements are accepted and dropped
-  logic             az;
-  logic [MAG_W-1:0] mag;
-  logic [MAG_W-1:0] mag_or;
-  logic [NCI_W-1:0] noise;
+  logic                        az;
+  logic        [    MAG_W-1:0] mag;
+  logic        [    MAG_W-1:0] mag_or;
+  logic        [    NCI_W-1:0] noise;
+  logic signed [DDM_EXP_W-1:0] ddm_exp;
 
   assign az = accept && (in.index < 7'(ROW_LEN));
   assign mag = (in.value.i[MAG_W-1:0] ^ {MAG_W{in.value.i[CAL_W-1]}})
@@ -84,7 +88,8 @@ module mrs_dml1_load
       raw_q[in.index[ROW_IDX_W-1:0]] <= in.value.q;
     end
     if (accept && in.last) begin
-      noise <= in.noise;
+      noise   <= in.noise;
+      ddm_exp <= in.ddm_exp;
     end
   end
 
@@ -195,20 +200,30 @@ module mrs_dml1_load
     end
   end
 
-  // Bring the energy to the normalized scale, and form the noise term product
-  logic        [       E_NORM_W-1:0] e_norm;
-  logic        [           TM_W-1:0] tm;
-  logic signed [           SH_W-1:0] noise_shift;
+  // Decode the noise entry and fold in the DDM exponent
   logic        [      NCI_EXP_W-1:0] nci_exp;
   logic        [NCI_MANT_FULL_W-1:0] nci_mant;
   logic        [           SH_W-1:0] nci_shift;
-  logic        [            LEN_W:0] shift_left;
-  logic        [            LEN_W:0] shift_right;
+  logic signed [           SH_W-1:0] noise_offset;
 
   assign nci_exp = noise[NCI_W-1:NCI_MANT_W];
   assign nci_mant = (nci_exp == '0) ? {1'b0, noise[NCI_MANT_W-1:0]} : {1'b1, noise[NCI_MANT_W-1:0]};
   assign nci_shift = (nci_exp == '0) ? '0 : SH_W'(nci_exp) - SH_W'(1);
-  assign shift_left = bexp[BEXP_W-1] ? '0 : {bexp, 1'b0};
+
+  always_ff @(posedge clk) begin
+    if (tail[1]) begin
+      noise_offset <= signed'(nci_shift) - (SH_W'(ddm_exp) <<< 1) - SH_W'(TAU_N_FRAC);
+    end
+  end
+
+  // Bring the energy to the normalized scale, and form the noise term product
+  logic        [E_NORM_W-1:0] e_norm;
+  logic        [    TM_W-1:0] tm;
+  logic signed [    SH_W-1:0] noise_shift;
+  logic        [     LEN_W:0] shift_left;
+  logic        [     LEN_W:0] shift_right;
+
+  assign shift_left  = bexp[BEXP_W-1] ? '0 : {bexp, 1'b0};
   assign shift_right = bexp[BEXP_W-1] ? (LEN_W + 1)'(-{bexp, 1'b0}) : '0;
 
   always_ff @(posedge clk) begin
@@ -219,25 +234,54 @@ module mrs_dml1_load
         e_norm <= E_NORM_W'(e_raw) << shift_left;
       end
       tm          <= TM_W'(tau_noise) * TM_W'(nci_mant);
-      noise_shift <= signed'(nci_shift) + SH_W'(signed'({bexp, 1'b0})) - SH_W'(TAU_N_FRAC);
+      noise_shift <= noise_offset + (SH_W'(bexp) <<< 1);
     end
   end
 
-  // Scale by the squared CORDIC gain, and place the noise term
-  logic [  KP_W-1:0] kp0;
-  logic [  KP_W-1:0] kp1;
-  logic [  KP_W-1:0] kp2;
-  logic [WIDE_W-1:0] tm_wide;
+  // Clamp the noise shift. Past LEFT_MAX every nonzero product saturates, and
+  // past RIGHT_MAX every product is zero, so the clamp keeps the result exact.
+  logic                noise_down;
+  logic [AMOUNT_W-1:0] noise_amount;
+  logic [    SH_W-1:0] noise_rise;
+  logic [    SH_W-1:0] noise_drop;
+  logic [AMOUNT_W-1:0] left_amount;
+  logic [AMOUNT_W-1:0] right_amount;
 
-  assign tm_wide = WIDE_W'(tm) << noise_shift[SH_W-2:0];
+  assign noise_rise = noise_shift;
+  assign noise_drop = SH_W'(-noise_shift);
+  assign left_amount = (noise_rise > SH_W'(LEFT_MAX)) ? AMOUNT_W'(LEFT_MAX) : AMOUNT_W'(noise_rise);
+  assign right_amount = (noise_drop > SH_W'(RIGHT_MAX)) ? AMOUNT_W'(RIGHT_MAX)
+                                                      : AMOUNT_W'(noise_drop);
+
+  always_ff @(posedge clk) begin
+    if (tail[ACC_STAGE+2]) begin
+      noise_down   <= noise_shift[SH_W-1];
+      noise_amount <= noise_shift[SH_W-1] ? right_amount : left_amount;
+    end
+  end
+
+  // Scale by the squared CORDIC gain
+  logic [KP_W-1:0] kp0;
+  logic [KP_W-1:0] kp1;
+  logic [KP_W-1:0] kp2;
 
   always_ff @(posedge clk) begin
     if (tail[ACC_STAGE+2]) begin
       kp0 <= KP_W'(e_norm[KSQ_CHUNK-1:0]) * KP_W'(KSQ);
       kp1 <= KP_W'(e_norm[2*KSQ_CHUNK-1:KSQ_CHUNK]) * KP_W'(KSQ);
       kp2 <= KP_W'(e_norm[E_NORM_W-1:2*KSQ_CHUNK]) * KP_W'(KSQ);
-      if (noise_shift[SH_W-1]) begin
-        limit_noise <= LIMIT_W'(tm >> SH_W'(-noise_shift));
+    end
+  end
+
+  // Place the noise term, saturated to LIMIT_W bits
+  logic [WIDE_W-1:0] tm_wide;
+
+  assign tm_wide = WIDE_W'(tm) << noise_amount;
+
+  always_ff @(posedge clk) begin
+    if (tail[ACC_STAGE+3]) begin
+      if (noise_down) begin
+        limit_noise <= LIMIT_W'(tm >> noise_amount);
       end else if (tm_wide[WIDE_W-1:LIMIT_W] != '0) begin
         limit_noise <= '1;
       end else begin

@@ -84,4 +84,9 @@ module mrs_dml2_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     tbl_wr && (tbl_id == TBL_PAIR) |-> !run && in_flight == '0);
 
+  // Fields that no check reads
+  logic unused_fields;
+
+  assign unused_fields = result.two;
+
 endmodule

@@ -39,7 +39,6 @@ package mrs_dml_pkg;
   localparam int unsigned LIMIT_W = DML_P_W + 1;
   localparam int unsigned NCI_MANT_FULL_W = NCI_MANT_W + 1;
   localparam int unsigned TAU_N_FRAC = 12;
-  localparam int unsigned NOISE_SHIFT_MAX = 48;
 
   // Refinement
   localparam int unsigned REF_W = 16;

@@ -184,9 +184,10 @@ def row_energy(row_i, row_q, b):
     return (e_n * KSQ) >> 23
 
 
-def noise_term(tau_n, noise_word, b):
+def noise_term(tau_n, noise_word, b, ddm_exp=0):
+    """T_n = floor(tau_n * n * 2^(2 (b - e_d)) / 2^12)."""
     value = tau_n * nci_decode(noise_word)
-    shift = 2 * b - 12
+    shift = 2 * (b - ddm_exp) - 12
     return value << shift if shift >= 0 else value >> (-shift)
 
 
@@ -203,12 +204,14 @@ class Dml1Result:
         self.r_i = None
         self.r_q = None
         self.p1 = 0
+        self.noise_limit = 0
+        self.bexp = 0
 
     def word(self):
         return (self.index, self.frac, self.edge, self.requested, self.capped)
 
 
-def dml1(row_i, row_q, read_error, noise_word, dirs, cfg, count):
+def dml1(row_i, row_q, read_error, noise_word, dirs, cfg, count, ddm_exp=0):
     """One detection through DML1. Returns the result and the new request count."""
     res = Dml1Result()
     r_i, r_q, b = cordic_products(row_i, row_q, dirs)
@@ -217,9 +220,11 @@ def dml1(row_i, row_q, read_error, noise_word, dirs, cfg, count):
     s, frac, edge, p1 = refine(p)
     energy = row_energy(row_i, row_q, b)
     residual = max(energy - p1, 0)
+    noise_limit = noise_term(cfg["tau_n"], noise_word, b, ddm_exp)
     wanted = (not edge and residual * 65536 > cfg["tau1"] * energy
-              and residual > noise_term(cfg["tau_n"], noise_word, b))
+              and residual > noise_limit)
     res.energy, res.residual, res.p1 = energy, residual, p1
+    res.noise_limit, res.bexp = noise_limit, b
     if read_error:
         return res, count
     res.index, res.frac, res.edge = s, frac, edge
@@ -296,14 +301,14 @@ class Reference:
         a, c = divmod(flat, N_STEER)
         return a, c, cost[a, c]
 
-    def decide(self, x, noise, cfg):
+    def decide(self, x, noise, cfg, ddm_exp=0):
         """Decision chain in double precision: (two, index, index2)."""
         energy = float(np.sum(np.abs(x) ** 2))
         s, _, p1 = self.single(x)
         if s in (0, N_STEER - 1):
             return 0, s, 0, (energy - p1) / energy, None
         residual = energy - p1
-        noise_limit = cfg["tau_n"] * noise / (16.0 * K_GAIN ** 2)
+        noise_limit = cfg["tau_n"] * noise * 2.0 ** (-2 * ddm_exp) / (16.0 * K_GAIN ** 2)
         wanted = residual > cfg["tau1"] / 65536.0 * energy and residual > noise_limit
         if not wanted:
             return 0, s, 0, residual / energy, None
@@ -318,9 +323,10 @@ def default_cfg(cases):
     return {"tau1": thr["tau1"], "tau_n": thr["tau_n"], "tau2": thr["tau2"], "cap": 2048}
 
 
-def noise_word_for(sigma2_raw, channels=192, cal_gain=1.0):
-    """CFAR noise entry of a cell whose row has per-element noise power sigma2_raw."""
-    return nci_encode(int(sigma2_raw * channels / (16.0 * cal_gain ** 2)))
+def noise_word_for(sigma2_raw, channels=192, cal_gain=1.0, ddm_exp=0):
+    """CFAR noise entry of a cell whose row has per-element noise power sigma2_raw.
+    A DDM row carries 2^(-2 e_d) of the noise of the cell's sum per channel."""
+    return nci_encode(int(sigma2_raw * channels * 2.0 ** (2 * ddm_exp) / (16.0 * cal_gain ** 2)))
 
 
 def quantize_row(x):

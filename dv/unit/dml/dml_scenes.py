@@ -16,6 +16,10 @@ import numpy as np
 import dml_model as dm
 
 ELEMS = 72
+ELEM_BITS = 71
+DDM_EXP_MIN = -16
+DDM_EXP_MAX = 6
+DDM_TAU_N = 4104
 
 
 def to_hex(value, bits):
@@ -58,7 +62,7 @@ class Builder:
         self.count = 0
         self.new_frame = True
 
-    def detection(self, xi, xq, noise_word=0, read_error=0, label="", extra=None):
+    def detection(self, xi, xq, noise_word=0, read_error=0, label="", extra=None, ddm_exp=0):
         xi = np.asarray(xi, dtype=np.int64)
         xq = np.asarray(xq, dtype=np.int64)
         assert np.all(np.abs(xi) <= (1 << 19)) and np.all(np.abs(xq) <= (1 << 19))
@@ -66,13 +70,15 @@ class Builder:
         for m in range(ELEMS):
             vi = int(xi[m]) if m < dm.M else int(elev[0, m - dm.M])
             vq = int(xq[m]) if m < dm.M else int(elev[1, m - dm.M])
-            word = ((int(self.new_frame and m == 0) << 65) | (read_error << 64)
+            word = ((ddm_exp & 0x1F) << 66 | (int(self.new_frame and m == 0) << 65)
+                    | (read_error << 64)
                     | (noise_word << 48) | (int(m == ELEMS - 1) << 47) | (m << 40)
                     | ((vq & 0xFFFFF) << 20) | (vi & 0xFFFFF))
-            self.elems.append(to_hex(word, 66))
+            self.elems.append(to_hex(word, ELEM_BITS))
         self.new_frame = False
 
-        res1, self.count = dm.dml1(xi, xq, read_error, noise_word, self.dirs, self.cfg, self.count)
+        res1, self.count = dm.dml1(xi, xq, read_error, noise_word, self.dirs, self.cfg, self.count,
+                                   ddm_exp)
         index, frac, edge, req, capped = res1.word()
         self.exp1.append(to_hex((index << 11) | ((frac & 0xFF) << 3) | (edge << 2) | (req << 1)
                                 | capped, 19))
@@ -80,7 +86,8 @@ class Builder:
             self.expr.append(to_hex(((int(rq) & 0x3FFFF) << 18) | (int(ri) & 0x3FFFF), 36))
         entry = {"label": label, "index": index, "frac": frac, "edge": edge,
                  "requested": req, "capped": capped, "wanted": res1.wanted,
-                 "bexp": dm.block_exponent(xi, xq)}
+                 "bexp": dm.block_exponent(xi, xq), "ddm_exp": ddm_exp,
+                 "noise_limit": res1.noise_limit, "residual": res1.residual}
         if req:
             two, ia, ib, _ = dm.dml2(res1, self.bi, self.bq, self.g, self.cfg["tau2"])
             self.exp2.append(to_hex((two << 16) | (ia << 8) | ib, 17))
@@ -99,18 +106,22 @@ class Builder:
         noise = (self.rng.normal(size=dm.M) + 1j * self.rng.normal(size=dm.M)) * np.sqrt(sigma2 / 2)
         return x + noise
 
-    def add_scene(self, us, amps, sigma2, label, extra=None):
+    def add_scene(self, us, amps, sigma2, label, extra=None, ddm_exp=None):
         x = self.scene(us, amps, sigma2)
         xi, xq = dm.quantize_row(x)
-        word = dm.noise_word_for(sigma2) if sigma2 > 0 else 0
+        if ddm_exp is None:
+            word = dm.noise_word_for(sigma2) if sigma2 > 0 else 0
+        else:
+            word = dm.noise_word_for(sigma2, channels=16, ddm_exp=ddm_exp) if sigma2 > 0 else 0
         xs = xi + 1j * xq
-        two, i1, i2, res, ratio = self.ref.decide(xs, dm.nci_decode(word), self.cfg)
+        two, i1, i2, res, ratio = self.ref.decide(xs, dm.nci_decode(word), self.cfg,
+                                                  ddm_exp or 0)
         single, _, _ = self.ref.single(xs)
         info = {"dp_two": two, "dp_index": i1, "dp_index2": i2, "dp_single": single,
                 "dp_residual": res, "dp_ratio": ratio, "u": [float(u) for u in us]}
         if extra:
             info.update(extra)
-        return self.detection(xi, xq, word, 0, label, info)
+        return self.detection(xi, xq, word, 0, label, info, ddm_exp or 0)
 
     def write(self, out):
         os.makedirs(out, exist_ok=True)
@@ -202,6 +213,99 @@ def build_unit(b):
         xi = rng.integers(-(1 << 19), 1 << 19, dm.M)
         xq = rng.integers(-(1 << 19), 1 << 19, dm.M)
         b.detection(xi, xq, 0, 0, "all request random")
+
+    build_ddm(b)
+
+
+def noise_words_around(tau_n, bexp, ddm_exp, target):
+    """Noise entries whose noise term at e_d lies just below and just at or above target."""
+    below, above = None, None
+    for word in range(1 << 16):
+        limit = dm.noise_term(tau_n, word, bexp, ddm_exp)
+        if limit < target and (below is None or limit > below[1]):
+            below = (word, limit)
+        if limit >= target and (above is None or limit < above[1]):
+            above = (word, limit)
+    return below, above
+
+
+def add_ddm_decided(b, xi, xq, ddm_exp, passes, label):
+    """A row whose noise term passes (or fails) at its DDM exponent and does the
+    opposite at e_d = 0, with the energy term passing."""
+    res, _ = dm.dml1(xi, xq, 0, 0, b.dirs, b.cfg, 0)
+    tau_n = b.cfg["tau_n"]
+    if res.edge or res.residual * 65536 <= b.cfg["tau1"] * res.energy:
+        sys.exit(f"scenes: {label}: the energy term or the edge decides this row")
+    below, above = noise_words_around(tau_n, res.bexp, 0, res.residual)
+    word = above[0] if passes else below[0]
+    tdm_limit = dm.noise_term(tau_n, word, res.bexp)
+    ddm_limit = dm.noise_term(tau_n, word, res.bexp, ddm_exp)
+    if (res.residual > ddm_limit) != passes or (res.residual > tdm_limit) == passes:
+        sys.exit(f"scenes: {label}: no noise entry that only e_d = {ddm_exp} decides")
+    entry = b.detection(xi, xq, word, 0, label, {"tdm_noise_limit": tdm_limit}, ddm_exp)
+    print(f"scenes: {label}: e_d {ddm_exp}, R1 {res.residual}, noise term {ddm_limit} "
+          f"(at e_d = 0 {tdm_limit}), wanted {entry['wanted']}")
+    return entry
+
+
+def build_ddm(b):
+    """DDM rows at the DDM noise threshold, e_d over its whole range."""
+    rng = b.rng
+    grid = b.array.grid
+    b.frame(tau_n=DDM_TAU_N)
+
+    # Single targets at 10 dB, one for every exponent
+    for ddm_exp in range(DDM_EXP_MIN, DDM_EXP_MAX + 1):
+        amp = level_amp(rng, 8, 17)
+        b.add_scene([rng.uniform(grid[2], grid[-3])], [amp], amp * amp / 10, "ddm single 10 dB",
+                    ddm_exp=ddm_exp)
+
+    # Noise entries either side of the residual, so the exact noise term decides
+    sep = 0.7 * dm.BEAMWIDTH
+    for ddm_exp in range(DDM_EXP_MIN, DDM_EXP_MAX + 1):
+        amp = level_amp(rng, 8, 16)
+        uc = rng.uniform(-0.8, 0.8)
+        x = b.scene([uc - sep / 2, uc + sep / 2], [amp, amp * np.exp(1j * rng.uniform(0, 6.3))],
+                    amp * amp / 100)
+        xi, xq = dm.quantize_row(x)
+        res, _ = dm.dml1(xi, xq, 0, 0, b.dirs, b.cfg, 0)
+        for side, found in zip(("below", "above"),
+                               noise_words_around(b.cfg["tau_n"], res.bexp, ddm_exp,
+                                                  res.residual)):
+            if found is not None:
+                b.detection(xi, xq, found[0], 0, f"ddm noise term {side} residual", None, ddm_exp)
+
+    # Rows that only the DDM exponent sends to DML2, or only it keeps back
+    for ddm_exp, passes in ((1, True), (DDM_EXP_MAX, True), (-1, False), (DDM_EXP_MIN, False)):
+        amp = level_amp(rng, 8, 16)
+        uc = rng.uniform(-0.8, 0.8)
+        x = b.scene([uc - sep / 2, uc + sep / 2], [amp, amp * np.exp(1j * rng.uniform(0, 6.3))],
+                    amp * amp / 100)
+        xi, xq = dm.quantize_row(x)
+        label = "ddm passes by e_d" if passes else "ddm fails by e_d"
+        entry = add_ddm_decided(b, xi, xq, ddm_exp, passes, label)
+        if entry["wanted"] != int(passes):
+            sys.exit(f"scenes: {label}: the model gives wanted {entry['wanted']}")
+
+    # Extreme shifts: full-scale rows at e_d = 6 and rows of -1 and 0 at e_d = -16
+    xi = rng.integers(-(1 << 19), 1 << 19, dm.M)
+    xq = rng.integers(-(1 << 19), 1 << 19, dm.M)
+    b.detection(xi, xq, 0x07FF, 0, "ddm full scale, shortest noise shift", None, DDM_EXP_MAX)
+    b.detection(np.full(dm.M, -1), np.zeros(dm.M), 0xFFFF, 0, "ddm row of -1, longest noise shift",
+                None, DDM_EXP_MIN)
+    b.detection(np.zeros(dm.M), np.zeros(dm.M), 0x1234, 0, "ddm zero row", None, DDM_EXP_MIN)
+
+    # No noise term: the longest shift of a zero product must give zero
+    b.frame(tau_n=0)
+    one = np.zeros(dm.M, dtype=np.int64)
+    one[5] = -1
+    one[40] = -1
+    b.detection(one, np.full(dm.M, -1), 0xFFFF, 0, "ddm no noise term, longest noise shift",
+                None, DDM_EXP_MIN)
+    for ddm_exp in (DDM_EXP_MIN, DDM_EXP_MAX):
+        xi = rng.integers(-(1 << 12), 1 << 12, dm.M)
+        xq = rng.integers(-(1 << 12), 1 << 12, dm.M)
+        b.detection(xi, xq, int(rng.integers(0, 1 << 16)), 0, "ddm no noise term", None, ddm_exp)
 
 
 def build_psnr(b):

@@ -5,6 +5,7 @@ module tb_dml;
 
   localparam int unsigned ELEMS = 72;
   localparam int unsigned STEERS = 256;
+  localparam int unsigned WORD_W = 71;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -57,28 +58,28 @@ module tb_dml;
   );
 
   // Stimulus and expected results
-  string        dir;
-  logic  [65:0] elems       [$];
-  logic  [67:0] frames      [$];
-  logic  [18:0] exp1        [$];
-  logic  [16:0] exp2        [$];
-  logic  [35:0] expr        [$];
-  logic  [31:0] tbl5        [$];
-  logic  [31:0] tbl6        [$];
-  int           elem_gap;
-  int           res1_stall;
-  int           res2_stall;
-  int           timeout;
-  int           reset_after;
-  int           pair_table;
-  bit           dump;
-  int           fd_res1;
-  int           fd_res2;
-  int           fd_prod;
+  string              dir;
+  logic  [WORD_W-1:0] elems       [$];
+  logic  [      67:0] frames      [$];
+  logic  [      18:0] exp1        [$];
+  logic  [      16:0] exp2        [$];
+  logic  [      35:0] expr        [$];
+  logic  [      31:0] tbl5        [$];
+  logic  [      31:0] tbl6        [$];
+  int                 elem_gap;
+  int                 res1_stall;
+  int                 res2_stall;
+  int                 timeout;
+  int                 reset_after;
+  int                 pair_table;
+  bit                 dump;
+  int                 fd_res1;
+  int                 fd_res2;
+  int                 fd_prod;
 
-  task automatic read_file(input string name, input int bits, ref logic [65:0] words[$]);
-    int          fd;
-    logic [65:0] word;
+  task automatic read_file(input string name, input int bits, ref logic [WORD_W-1:0] words[$]);
+    int                fd;
+    logic [WORD_W-1:0] word;
     fd = $fopen({dir, "/", name}, "r");
     if (fd == 0) begin
       $fatal(1, "tb_dml: cannot open %s/%s", dir, name);
@@ -86,20 +87,20 @@ module tb_dml;
     while (!$feof(
         fd
     )) begin
-      if ($fscanf(fd, "%h", word) == 1) words.push_back(word & ((66'(1) << bits) - 1));
+      if ($fscanf(fd, "%h", word) == 1) words.push_back(word & ((WORD_W'(1) << bits) - 1));
     end
     $fclose(fd);
   endtask
 
   task automatic load_all();
-    logic [65:0] words[$];
-    int          fd;
-    logic [15:0] a;
-    logic [15:0] b;
-    logic [15:0] c;
-    logic [15:0] d;
-    logic [ 3:0] t;
-    read_file("elem.txt", 66, words);
+    logic [WORD_W-1:0] words[$];
+    int                fd;
+    logic [      15:0] a;
+    logic [      15:0] b;
+    logic [      15:0] c;
+    logic [      15:0] d;
+    logic [       3:0] t;
+    read_file("elem.txt", WORD_W, words);
     foreach (words[n]) elems.push_back(words[n]);
     words.delete();
     read_file("exp1.txt", 19, words);
@@ -284,8 +285,8 @@ module tb_dml;
     logic            slot;
     f = frames[frame];
     if (int'(f[67:64]) != pair_table) begin
-      logic [65:0] words[$];
-      logic [31:0] table_words[$];
+      logic [WORD_W-1:0] words      [$];
+      logic [      31:0] table_words[$];
       pair_table = int'(f[67:64]);
       if (pair_table == 0) begin
         read_file("tbl6.txt", 32, words);
@@ -342,6 +343,7 @@ module tb_dml;
       e.last       = elems[n][47];
       e.noise      = elems[n][63:48];
       e.read_error = elems[n][64];
+      e.ddm_exp    = elems[n][70:66];
       @(negedge clk);
       elem.valid <= 1'b1;
       elem.data  <= e;

@@ -10,7 +10,10 @@ DML_PY    := $(PYTHON) $(DML_DIR)/dml_scenes.py
 
 UNIT_TESTS += test-dml
 
-.PHONY: test-dml dml-psnr dml-single dml-pair dml-sweep dml-measure dml-thresholds
+.PHONY: lint-dml test-dml dml-psnr dml-single dml-pair dml-sweep dml-measure dml-thresholds
+
+lint-dml:
+	$(call lint_unit,dml)
 
 $(DML_SIM): $(DML_SRC)
 	@echo "== dml: building the testbench"
