@@ -25,6 +25,8 @@ module mrs_bf_chk
 
   localparam int unsigned ELEMS = N_AZ + N_EL;
   localparam int unsigned INDEX_W = $clog2(ELEMS);
+
+  // Largest exponent that the demultiplexer gives
   localparam int DDM_EXP_MAX = 6;
 
   logic        [  INDEX_W-1:0] expect_index_q;
