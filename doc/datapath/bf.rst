@@ -113,7 +113,8 @@ the decoded noise entry,
 ``beam_snr = clamp(L(P_az) + 32 * (e + e_d) + 128 - L(y), 0, 511)``
 
 in log2 units with 4 fraction bits. ``e_d`` is the DDM exponent of the
-detection (the ``ddm_exp`` field of its elements), which brings the noise
+detection (the ``ddm_exp`` field of its element with ``last``, where the
+noise entry is taken too), which brings the noise
 estimate to the scale of a demultiplexed row, and is 0 in TDM. When ``P_az`` is 0 (a row of zeros, for
 example after a read error), ``beam_snr`` is 0.
 

@@ -102,7 +102,8 @@ Input row
 A detection arrives as 72 elements in index order, the last one with
 ``last``. Elements 0 to 63 form the row ``x_m = I_m + j Q_m``. The row's
 ``read_error`` is the OR of the flag over all 72 elements, and its noise entry
-``w`` is the ``noise`` field of the element with ``last``.
+``w`` and DDM exponent ``e_d`` are the ``noise`` and ``ddm_exp`` fields of the
+element with ``last``.
 
 Block exponent
 ~~~~~~~~~~~~~~
