@@ -59,6 +59,9 @@ def load(path):
     lib.mrs_bfp_encode.argtypes = [I16, I16, U32]
     lib.mrs_bfp_decode.argtypes = [U32, I16, I16]
     lib.mrs_bfp_decode.restype = ctypes.c_int
+    lib.mrs_ddm_demux.argtypes = [ctypes.c_uint32, ctypes.c_uint32, ctypes.c_uint32,
+                                  ctypes.c_uint32, U32, U32, I32]
+    lib.mrs_ddm_demux.restype = None
     return lib
 
 
@@ -867,12 +870,231 @@ def check_dml(lib, rng, trials):
     check(two_reference >= 0.9 * pairs, "double precision takes the two-target hypothesis")
 
 
+# DDM demultiplexer
+
+def ddm_run(lib, m, n_ddm, weak, doppler, snapshot):
+    out = np.zeros(192, np.uint32)
+    info = np.zeros(4, np.int32)
+    lib.mrs_ddm_demux(m, n_ddm, weak, doppler, np.ascontiguousarray(snapshot, np.uint32),
+                      out, info)
+    return out, [int(v) for v in info]
+
+
+def ddm_snapshot(slots):
+    """Pack an M x 16 array of complex slot samples into a 192-word snapshot"""
+    words = np.zeros(192, np.uint32)
+    words[:slots.size] = pack(slots.reshape(-1))
+    return words
+
+
+def ddm_reference(m, n_ddm, weak, doppler, snapshot):
+    """Integer demultiplexer in Python integers, from the arithmetic as written"""
+    x = unpack(snapshot)[:16 * m].reshape(m, 16)
+    x_i = [[int(v) for v in row] for row in x.real.astype(np.int64)]
+    x_q = [[int(v) for v in row] for row in x.imag.astype(np.int64)]
+    w_i = [int(round(65536 * np.cos(2 * np.pi * k / m))) for k in range(m)]
+    w_q = [int(round(-65536 * np.sin(2 * np.pi * k / m))) for k in range(m)]
+    a_i = [[sum(x_i[p][r] * w_i[p * q % m] - x_q[p][r] * w_q[p * q % m] for p in range(m))
+            for r in range(16)] for q in range(m)]
+    a_q = [[sum(x_i[p][r] * w_q[p * q % m] + x_q[p][r] * w_i[p * q % m] for p in range(m))
+            for r in range(16)] for q in range(m)]
+    parts = [a for rows in (a_i, a_q) for row in rows for a in row]
+    assert all(-2**36 <= a < 2**36 for a in parts)
+    u = 0
+    for a in parts:
+        u |= a if a >= 0 else -a - 1
+    s = max(u.bit_length() - 14, 0)
+
+    def rnd(v):
+        return (v + (1 << (s - 1))) >> s if s else v
+
+    big_i = [[rnd(a) for a in row] for row in a_i]
+    big_q = [[rnd(a) for a in row] for row in a_q]
+    power = [sum(big_i[q][r] ** 2 + big_q[q][r] ** 2 for r in range(16)) for q in range(m)]
+    empty = [sum(power[(c + t) % m] for t in range(n_ddm, m)) for c in range(m)]
+    q0 = min(range(m), key=lambda c: (empty[c], c))
+    second = min(empty[c] for c in range(m) if c != q0)
+    out = np.zeros(192, np.uint32)
+    for t in range(n_ddm):
+        q = (q0 + t) % m
+        for r in range(16):
+            out[16 * t + r] = (big_i[q][r] & 0xFFFF) | ((big_q[q][r] & 0xFFFF) << 16)
+    d_s = doppler if doppler < 64 else doppler - 128
+    full = d_s + 128 * q0
+    if full >= 64 * m:
+        full -= 128 * m
+    info = [q0, s - 16, int(second * 256 <= weak * empty[q0]), full]
+    return out, info, {"s": s, "u": u, "power": power, "empty": empty, "a_i": a_i, "a_q": a_q}
+
+
+def ddm_random_slots(rng, m, n_ddm, q0, level, noise):
+    """Slot samples of one snapshot with transmitters on sub-bands q0 + t"""
+    bands = np.zeros((m, 16), complex)
+    for t in range(n_ddm):
+        bands[(q0 + t) % m] = level * np.exp(2j * np.pi * rng.random(16))
+    bands += noise * (rng.standard_normal((m, 16)) + 1j * rng.standard_normal((m, 16)))
+    slots = np.fft.ifft(bands, axis=0)
+    peak = np.max(np.abs(np.concatenate([slots.real.ravel(), slots.imag.ravel()])))
+    return slots * min(1.0, 32000 / max(peak, 1e-9)) if level or noise else slots
+
+
+def check_ddm_demux(lib, rng, trials):
+    print("DDM demultiplexer against Python integers and the float DFT")
+    exact = 0
+    total = 0
+    worst = 0.0
+    cases = []
+    for m in range(2, 13):
+        for n_ddm in sorted({1, m // 2, m - 1}):
+            for _ in range(max(trials // 10, 2)):
+                q0 = int(rng.integers(m))
+                level = float(10 ** rng.uniform(0.3, 4.5))
+                noise = level * float(rng.uniform(0.0, 0.3))
+                slots = ddm_random_slots(rng, m, n_ddm, q0, level, noise)
+                cases.append((m, n_ddm, int(rng.integers(0, 1024)), int(rng.integers(128)),
+                              ddm_snapshot(slots)))
+    # Full-scale random words in every slot channel, including -32768
+    for _ in range(trials):
+        m = int(rng.integers(2, 13))
+        words = rng.integers(0, 2**32, 192, dtype=np.uint64).astype(np.uint32)
+        cases.append((m, int(rng.integers(1, m)), int(rng.integers(0, 65536)),
+                      int(rng.integers(128)), words))
+
+    for m, n_ddm, weak, doppler, words in cases:
+        out, info = ddm_run(lib, m, n_ddm, weak, doppler, words)
+        ref_out, ref_info, inner = ddm_reference(m, n_ddm, weak, doppler, words)
+        total += 1
+        if np.array_equal(out, ref_out) and info == ref_info:
+            exact += 1
+        elif total - exact <= 3:
+            print("  mismatch at M %d N_ddm %d: model %s, reference %s" % (m, n_ddm, info,
+                                                                        ref_info))
+
+        # Compare with the double-precision DFT across the slots
+        x = unpack(words)[:16 * m].reshape(m, 16)
+        spectrum = np.fft.fft(x, axis=0)
+        s = inner["s"]
+        scale = 2.0 ** (16 - s)
+        bound = 0.5 + np.sum(np.abs(x.real) + np.abs(x.imag), axis=0).max() * 0.5 / 2.0 ** s
+        got = unpack(out)[:16 * n_ddm].reshape(n_ddm, 16)
+        want = np.array([spectrum[(info[0] + t) % m] for t in range(n_ddm)]) * scale
+        error = max(np.max(np.abs(got.real - want.real)), np.max(np.abs(got.imag - want.imag)))
+        worst = max(worst, error / bound)
+    check(exact == total, "%d of %d snapshots bit-exact with the integer arithmetic"
+          % (exact, total))
+    check(worst <= 1.0, "float DFT within the twiddle and rounding bound (worst %.2f of it)"
+          % worst)
+
+    # Exponent rule on the model outputs of every case
+    ok = True
+    for m, n_ddm, weak, doppler, words in cases:
+        out, info = ddm_run(lib, m, n_ddm, weak, doppler, words)
+        _, _, inner = ddm_reference(m, n_ddm, weak, doppler, words)
+        s = info[1] + 16
+        parts = [a for rows in (inner["a_i"], inner["a_q"]) for row in rows for a in row]
+        largest = max(abs(a) for a in parts)
+        outputs = [(a + (1 << (s - 1))) >> s if s else a for a in parts]
+        biggest = max(abs(v) for v in outputs)
+        ok &= -16 <= info[1] <= 6 and biggest <= 16384 and (s == 0 or biggest >= 8192)
+        ok &= (s == 0 and largest < 2**14 + 1) or (s > 0 and largest >= 2**(s + 13))
+        ok &= all(-(2**(s + 14)) <= a < 2**(s + 14) for a in parts)
+    check(ok, "exponent from -16 to 6, outputs within 16,384 and at least 8,192 when shifted")
+
+    # Zero snapshot
+    out, info = ddm_run(lib, 5, 2, 0x400, 3, np.zeros(192, np.uint32))
+    check(info == [0, -16, 1, 3] and not out.any(),
+          "zero snapshot gives rotation 0, exponent -16, weak, index d_s")
+    out, info = ddm_run(lib, 5, 2, 0, 3, np.zeros(192, np.uint32))
+    check(info[2] == 1, "zero snapshot is weak even for a factor of 0")
+
+    # Largest band power reaches 2^33
+    slots = np.zeros((2, 16), complex)
+    slots[:] = -32768 - 32768j
+    _, _, inner = ddm_reference(2, 1, 0x400, 0, ddm_snapshot(slots))
+    out, info = ddm_run(lib, 2, 1, 0x400, 0, ddm_snapshot(slots))
+    check(max(inner["power"]) == 2**33 and info[1] == 2,
+          "equal full-scale slots give a band power of exactly 2^33 at exponent 2")
+
+    # Equal empty-band powers resolve to the lowest rotation
+    slots = np.zeros((2, 16), complex)
+    slots[0] = 1000 + 200j
+    ties = []
+    for weak in (255, 256):
+        _, info = ddm_run(lib, 2, 1, weak, 10, ddm_snapshot(slots))
+        ties.append(info)
+    check(ties[0][0] == 0 and ties[0][2] == 0 and ties[1][2] == 1,
+          "equal powers: rotation 0, weak at 256 and not at 255")
+
+    # Weak threshold exactly at S2 * 256 = w * S1
+    boundary = 0
+    tried = 0
+    for m in (3, 4, 7, 12):
+        for _ in range(20):
+            slots = ddm_random_slots(rng, m, 1, 0, 0.0, 3000.0)
+            words = ddm_snapshot(slots)
+            _, ref_info, inner = ddm_reference(m, 1, 0, 0, words)
+            best = inner["empty"][ref_info[0]]
+            second = sorted(inner["empty"])[1]
+            if best == 0:
+                continue
+            w = -(-second * 256 // best)
+            if w > 65535:
+                continue
+            tried += 1
+            below = ddm_run(lib, m, 1, w - 1, 0, words)[1][2]
+            at = ddm_run(lib, m, 1, w, 0, words)[1][2]
+            boundary += below == 0 and at == 1
+    check(tried > 40 and boundary == tried,
+          "weak flag turns on exactly at the least w with S2 * 256 <= w * S1 (%d of %d)"
+          % (boundary, tried))
+
+    # Channel order and full Doppler index wrap
+    order = 0
+    wraps = 0
+    count = 0
+    for m in range(2, 13):
+        for q0 in range(m):
+            n_ddm = m - 1
+            bands = np.zeros((m, 16), complex)
+            for t in range(n_ddm):
+                bands[(q0 + t) % m] = (t + 1) * 1000 * (1 + 0.5j) + np.arange(16) * 10
+            words = ddm_snapshot(np.fft.ifft(bands, axis=0))
+            for doppler in (0, 63, 64, 127):
+                out, info = ddm_run(lib, m, n_ddm, 0x400, doppler, words)
+                got = unpack(out).reshape(12, 16)
+                count += 1
+                ratios = [np.mean(np.abs(got[t])) for t in range(n_ddm)]
+                order += (info[0] == q0 and not got[n_ddm:].any()
+                          and all(ratios[t] < ratios[t + 1] for t in range(n_ddm - 1)))
+                d_s = doppler if doppler < 64 else doppler - 128
+                full = (d_s + 128 * q0 + 64 * m) % (128 * m) - 64 * m
+                wraps += info[3] == full and -64 * m <= info[3] < 64 * m
+    check(order == count, "transmitter t on channels 16 t to 16 t + 15 for every rotation"
+          " (%d of %d)" % (order, count))
+    check(wraps == count, "full Doppler index d_s + 128 q0 wrapped to -64 M to 64 M - 1"
+          " (%d of %d)" % (wraps, count))
+    edge = []
+    for m, q0, doppler, want in ((2, 1, 63, -65), (2, 0, 127, -1), (12, 11, 0, -128),
+                                 (12, 6, 0, 768 - 1536), (12, 5, 127, 639), (3, 2, 64, -192)):
+        bands = np.zeros((m, 16), complex)
+        bands[q0] = 5000
+        _, info = ddm_run(lib, m, 1, 0x400, doppler, ddm_snapshot(np.fft.ifft(bands, axis=0)))
+        edge.append(info[0] == q0 and info[3] == want)
+    check(all(edge), "full Doppler index at the wrap edges %s" % edge)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("library", help="shared library of the model")
     parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--only", choices=["ddm"], help="run one group of checks")
     args = parser.parse_args()
     lib = load(args.library)
+    if args.only == "ddm":
+        check_ddm_demux(lib, np.random.default_rng(37), args.trials)
+        passed = checks - len(failures)
+        print("%d passed, %d failed" % (passed, len(failures)))
+        return 1 if failures else 0
     rng = np.random.default_rng(11)
     check_range_fft(lib, rng)
     check_doppler_fft(lib, rng)
@@ -885,6 +1107,7 @@ def main():
     check_bfp(lib, np.random.default_rng(23))
     load_block(lib)
     check_block_bfp(lib)
+    check_ddm_demux(lib, np.random.default_rng(37), args.trials)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0

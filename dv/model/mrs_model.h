@@ -176,6 +176,18 @@ uint32_t mrs_cfar(const uint32_t *cfg, const uint16_t *map, uint64_t *list, uint
 void mrs_snap_calibrate(const uint32_t *channel_map, const uint32_t *calibration,
                         const uint32_t *snapshot, int32_t *elem_i, int32_t *elem_q);
 
+/* DDM demultiplexer of one snapshot. m sub-bands (N_TX), n_ddm transmitters (N_DDM),
+   weak_factor as DDM_WEAK, doppler the folded bin d (0 to 127). snapshot holds 192
+   channel words (I in bits 15:0, Q in bits 31:16, signed); channels 16 p + r with p < m
+   are used. out receives the 192 demultiplexed channel words in the same word format
+   (channels from 16 n_ddm up are zero). info[0] rotation q0, info[1] exponent e (signed),
+   info[2] weak flag, info[3] full Doppler index (signed). */
+void mrs_ddm_demux(uint32_t m, uint32_t n_ddm, uint32_t weak_factor, uint32_t doppler,
+                   const uint32_t *snapshot, uint32_t *out, int32_t *info);
+
+/* An m outside 2 to 12 gives the result of a failed snapshot read (zero channels,
+   info 0, 0, 0 and the signed folded bin) */
+
 /* Coarse beamformer; returns mrs_bf_res_t */
 uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
                 uint32_t noise);
