@@ -23,6 +23,7 @@ I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
 
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
 CFG_CUBE_FORMAT = 24
+CFG_WORDS = 28
 
 failures = []
 checks = 0
@@ -59,14 +60,29 @@ def load(path):
     lib.mrs_bfp_encode.argtypes = [I16, I16, U32]
     lib.mrs_bfp_decode.argtypes = [U32, I16, I16]
     lib.mrs_bfp_decode.restype = ctypes.c_int
+    lib.mrs_pcw_summary.argtypes = [ctypes.c_uint32] * 10 + [U32, ctypes.c_uint32]
+    lib.mrs_det_pack.argtypes = [ctypes.c_uint32] * 4
+    lib.mrs_det_pack.restype = ctypes.c_uint64
+    lib.mrs_bf_pack.argtypes = [ctypes.c_uint32, ctypes.c_uint32, ctypes.c_int32, ctypes.c_uint32]
+    lib.mrs_bf_pack.restype = ctypes.c_uint64
+    lib.mrs_dml1_pack.argtypes = [ctypes.c_uint32, ctypes.c_int32] + [ctypes.c_uint32] * 3
+    lib.mrs_dml1_pack.restype = ctypes.c_uint64
     lib.mrs_ddm_demux.argtypes = [ctypes.c_uint32, ctypes.c_uint32, ctypes.c_uint32,
                                   ctypes.c_uint32, U32, U32, I32]
     lib.mrs_ddm_demux.restype = None
+    lib.mrs_bf_ddm.argtypes = [U32, I32, I32, ctypes.c_uint32, ctypes.c_int32]
+    lib.mrs_bf_ddm.restype = ctypes.c_uint64
+    lib.mrs_dml1_ddm.argtypes = [U32, U32, I32, I32, ctypes.c_uint32, ctypes.c_uint32,
+                                 ctypes.c_uint32, I64, I64, ctypes.c_int32]
+    lib.mrs_dml1_ddm.restype = ctypes.c_uint64
+    u32, u64 = ctypes.c_uint32, ctypes.c_uint64
+    lib.mrs_pcw_record_ddm.argtypes = [u32, u32, u64, u64, u64, u64, u32, u32, U32, u32, I32]
+    lib.mrs_pcw_summary_ddm.argtypes = [u32] * 10 + [U32, u32, u32]
     return lib
 
 
 def config(**fields):
-    cfg = np.zeros(25, np.uint32)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
     merged = dict(mrs_scene.CFG_DEFAULTS)
     merged.update(mrs_dml_tables.defaults())
     merged.update(fields)
@@ -637,7 +653,7 @@ def check_block_registers(lib, cfg, small, large):
     print("block model: CUBE_FORMAT, CNT_FORMAT_ERRORS and ID registers")
     model = BlockModel(lib, cfg, small, large)
     value, error = model.read(0x000)
-    check(value == 0x4D520101 and not error, "ID reads 0x%08X" % value)
+    check(value == 0x4D520102 and not error, "ID reads 0x%08X" % value)
     fresh = BlockModel.__new__(BlockModel)
     fresh.lib, fresh.handle, fresh.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
     check(fresh.read(0x160) == (0, 0), "CUBE_FORMAT resets to 0")
@@ -661,7 +677,7 @@ def check_block_bfp(lib):
     cfg_bfp[CFG_CUBE_FORMAT] = 1
     bfp = BlockModel(lib, cfg_bfp, small, large)
     bfp.stream(beats)
-    frame_cfg = np.zeros(25, np.uint32)
+    frame_cfg = np.zeros(CFG_WORDS, np.uint32)
     lib.mrs_model_frame_config(bfp.handle, 0, frame_cfg)
     check(frame_cfg[24] == 1 and bfp.refused == 0, "frame context holds CUBE_FORMAT")
 
@@ -1083,6 +1099,127 @@ def check_ddm_demux(lib, rng, trials):
     check(all(edge), "full Doppler index at the wrap edges %s" % edge)
 
 
+def noise_word(exponent, mantissa):
+    return (exponent << 11) | mantissa
+
+
+def check_ddm_exponent_rules(lib, rng):
+    print("DDM exponent in the beamformer SNR and the DML1 noise term")
+    array = mrs_scene.Array(7)
+    tables = {k: np.array(v, np.uint32) for k, v in
+              mrs_dml_tables.build(array.steering()).items()}
+    cfg = config()
+
+    # Scaling the noise by 4^k must equal an exponent of -k
+    same_bf = same_dml = tried = 0
+    requested = 0
+    for _ in range(60):
+        level = 10 ** rng.uniform(2, 5)
+        i = np.round(rng.standard_normal(72) * level).astype(np.int32)
+        q = np.round(rng.standard_normal(72) * level).astype(np.int32)
+        i[:64] += np.round(level * 3 * np.cos(np.arange(64) * 0.7)).astype(np.int32)
+        exponent = int(rng.integers(13, 18))
+        mantissa = int(rng.integers(0, 2048))
+        for k in (-6, -3, -1, 1, 4, 8):
+            if not 1 <= exponent + 2 * k <= 31:
+                continue
+            tried += 1
+            base = noise_word(exponent, mantissa)
+            moved = noise_word(exponent + 2 * k, mantissa)
+            same_bf += (lib.mrs_bf_ddm(cfg, i, q, base, -k) == lib.mrs_bf(cfg, i, q, moved))
+            products = np.zeros(512, np.int64)
+            scalars = np.zeros(4, np.int64)
+            got = lib.mrs_dml1_ddm(cfg, tables[5], i[:64].copy(), q[:64].copy(), base, 0, 0,
+                                   products, scalars, -k)
+            want = lib.mrs_dml1(cfg, tables[5], i[:64].copy(), q[:64].copy(), moved, 0, 0,
+                                products, scalars)
+            same_dml += got == want
+            requested += (got >> 1) & 1
+    check(tried > 200 and same_bf == tried,
+          "beam SNR with e_d equals the SNR with the noise times 4^-e_d (%d of %d)"
+          % (same_bf, tried))
+    check(same_dml == tried and 0 < requested < tried,
+          "DML1 with e_d equals DML1 with the noise times 4^-e_d (%d of %d, %d requests)"
+          % (same_dml, tried, requested))
+
+    # Exponent 0 is the TDM result, and the SNR clamps at both ends
+    i = np.round(rng.standard_normal(72) * 3000).astype(np.int32)
+    q = np.round(rng.standard_normal(72) * 3000).astype(np.int32)
+    noise = next(noise_word(e, m) for e in range(31, -1, -1) for m in (1024, 64, 4, 1)
+                 if 330 < lib.mrs_bf(cfg, i, q, noise_word(e, m)) & 0x1FF < 479)
+    plain = lib.mrs_bf(cfg, i, q, noise)
+    snr = plain & 0x1FF
+    shifted = [(lib.mrs_bf_ddm(cfg, i, q, noise, e) & 0x1FF) for e in (-16, -1, 0, 1, 6)]
+    want = [min(max(snr + 32 * e, 0), 511) for e in (-16, -1, 0, 1, 6)]
+    check(shifted[0] == 0 and shifted[-1] == 511 and shifted == want and
+          lib.mrs_bf_ddm(cfg, i, q, noise, 0) == plain,
+          "beam SNR %d moves by 32 e_d and clamps: %s" % (snr, shifted))
+
+
+def check_ddm_fields(lib):
+    print("DDM record and summary fields")
+    det = lib.mrs_det_pack(77, 100, 300, 0x1234)
+    bf = lib.mrs_bf_pack(10, 3, -5, 200)
+    dml1 = lib.mrs_dml1_pack(130, -7, 0, 0, 0)
+    cases = ((0, 0, 0, 0), (11, 6, 1, -768), (3, -16, 0, 767), (5, -1, 1, -28))
+    ok = True
+    for rotation, exponent, weak, full in cases:
+        plain = np.zeros(8, np.uint32)
+        words = np.zeros(8, np.uint32)
+        lib.mrs_pcw_record(4, 9, det, bf, dml1, 0, 0x10, 0, plain, 0)
+        info = np.array([rotation, exponent, weak, full], np.int32)
+        lib.mrs_pcw_record_ddm(4, 9, det, bf, dml1, 0, 0x10, 0, words, 0, info)
+        bits = sum(int(w) << (32 * k) for k, w in enumerate(words))
+        signed = lambda v, n: v - (1 << n) if v >> (n - 1) else v
+        ok &= signed((bits >> 160) & 0xFFF, 12) == full
+        ok &= (bits >> 176) & 0xF == rotation
+        ok &= signed((bits >> 184) & 0x1F, 5) == exponent
+        ok &= (bits >> 63) & 1 == weak
+        ok &= bits >> 189 == 0 and (bits >> 172) & 0xF == 0 and (bits >> 180) & 0xF == 0
+        mask = ~((0xFFF << 160) | (0xF << 176) | (0x1F << 184) | (1 << 63))
+        ok &= bits & mask == sum(int(w) << (32 * k) for k, w in enumerate(plain))
+    check(ok, "bits 171:160, 179:176, 188:184 and flag 7 hold the result, the rest as TDM")
+    plain = np.zeros(8, np.uint32)
+    words = np.zeros(8, np.uint32)
+    lib.mrs_pcw_summary(3, 5, 6, 0, 0, 1, 0x81, 0, 0, 1, plain, 1)
+    lib.mrs_pcw_summary_ddm(3, 5, 6, 0, 0, 1, 0x81, 0, 0, 1, words, 1, 1)
+    bits = sum(int(w) << (32 * k) for k, w in enumerate(words))
+    base = sum(int(w) << (32 * k) for k, w in enumerate(plain))
+    check(bits == base | (1 << 121) and (base >> 120) & 1,
+          "summary flag 9 at bit 121 beside flag 8")
+
+
+def check_ddm_registers(lib):
+    print("block model: DDM registers and commit rule")
+    model = BlockModel.__new__(BlockModel)
+    model.lib, model.handle, model.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
+    check(model.read(0x000) == (0x4D520102, 0), "ID 0x4D520102")
+    check([model.read(a) for a in (0x164, 0x168, 0x16C)] == [(0, 0), (1, 0), (0x400, 0)],
+          "MIMO_MODE, N_DDM, DDM_WEAK reset to 0, 1, 0x0400")
+    for addr in (0x164, 0x168, 0x16C):
+        model.write(addr, 0xFFFFFFFF)
+    check([model.read(a)[0] for a in (0x164, 0x168, 0x16C)] == [1, 0xF, 0xFFFF] and
+          model.read(0x170)[1] == 1, "field widths 1, 4 and 16 bits, 0x170 unmapped")
+
+    def commit(n_tx, mode, n_ddm):
+        fresh = BlockModel.__new__(BlockModel)
+        fresh.lib, fresh.refused = lib, 0
+        fresh.handle = ctypes.c_void_p(lib.mrs_model_new())
+        fresh.write(0x100, n_tx)
+        fresh.write(0x164, mode)
+        fresh.write(0x168, n_ddm)
+        error = lib.mrs_model_apb_write(fresh.handle, 0x004, 1, 0xF)
+        armed = fresh.read(0x008)[0] >> 1 & 1
+        return error == 0 and armed == 1
+
+    accepted = [(m, n) for m in range(0, 16) for n in range(0, 16) if commit(m, 1, n)]
+    check(accepted == [(m, n) for m in range(2, 13) for n in range(1, m)],
+          "DDM commit accepted exactly for M 2 to 12 and N_ddm 1 to M - 1 (%d pairs)"
+          % len(accepted))
+    check(all(commit(m, 0, n) for m in (1, 5, 12) for n in (0, 13, 15)) and
+          not commit(13, 0, 1), "TDM commit does not check N_DDM")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("library", help="shared library of the model")
@@ -1091,7 +1228,11 @@ def main():
     args = parser.parse_args()
     lib = load(args.library)
     if args.only == "ddm":
+        load_block(lib)
         check_ddm_demux(lib, np.random.default_rng(37), args.trials)
+        check_ddm_exponent_rules(lib, np.random.default_rng(41))
+        check_ddm_fields(lib)
+        check_ddm_registers(lib)
         passed = checks - len(failures)
         print("%d passed, %d failed" % (passed, len(failures)))
         return 1 if failures else 0
@@ -1108,6 +1249,9 @@ def main():
     load_block(lib)
     check_block_bfp(lib)
     check_ddm_demux(lib, np.random.default_rng(37), args.trials)
+    check_ddm_exponent_rules(lib, np.random.default_rng(41))
+    check_ddm_fields(lib)
+    check_ddm_registers(lib)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0

@@ -13,18 +13,18 @@ using namespace mrs;
 
 namespace {
 
-const uint32_t kId = 0x4D520101;
+const uint32_t kId = 0x4D520102;
 
 const uint32_t kCfgReset[MRS_CFG_WORDS] = {
     12, 128, 256, 256, 256, 0xFE, 0x3F, 0, 0x12084110, 0x0A00, 1311, 342, 16384, 2048, 0,
     0xFFFFFFFF,
-    0,  0,   0,   0,   0,   0,    0,    0,    0};
+    0,  0,   0,   0,   0,   0,    0,    0,    0,   0,   1,   0x0400};
 
 const uint32_t kCfgMask[MRS_CFG_WORDS] = {
     0xF,    0xFF,   0x1FF, 0x1FF, 0xFFFF,     0xFF,       0x7F, 0x1,
     0x1F0FF331, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF, 0x1FFF, 0xF01, 0xFFFFFFFF,
     0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF,
-    0x1};
+    0x1, 0x1, 0xF, 0xFFFF};
 
 // Sparse byte memory of 4 KB pages, zero where never written
 class Memory {
@@ -84,6 +84,7 @@ struct Frame {
   uint32_t requests = 0;
   bool done = false;
   bool bfp() const { return cfg[MRS_CFG_CUBE_FORMAT] & 1; }
+  bool ddm() const { return cfg[MRS_CFG_MIMO_MODE] & 1; }
 };
 
 uint32_t sat16(uint32_t value) { return value > 0xFFFF ? 0xFFFF : value; }
@@ -207,8 +208,12 @@ struct mrs_model {
   static bool geometry_ok(const uint32_t *cfg) {
     const uint32_t n_tx = cfg[MRS_CFG_N_TX], n_loop = cfg[MRS_CFG_N_LOOP];
     const uint32_t n_samp = cfg[MRS_CFG_N_SAMP], n_range = cfg[MRS_CFG_N_RANGE];
-    return n_tx >= 1 && n_tx <= 12 && n_loop >= 1 && n_loop <= 128 && n_samp >= 2 &&
-           n_samp <= 256 && !(n_samp & 1) && n_range >= 2 && n_range <= 256 && !(n_range & 1);
+    const bool tdm_ok = n_tx >= 1 && n_tx <= 12 && n_loop >= 1 && n_loop <= 128 && n_samp >= 2 &&
+                        n_samp <= 256 && !(n_samp & 1) && n_range >= 2 && n_range <= 256 &&
+                        !(n_range & 1);
+    if (!(cfg[MRS_CFG_MIMO_MODE] & 1)) return tdm_ok;
+    const uint32_t n_ddm = cfg[MRS_CFG_N_DDM];
+    return tdm_ok && n_tx >= 2 && n_ddm >= 1 && n_ddm < n_tx;
   }
 
   const std::vector<uint32_t> &table(const Frame &frame, uint32_t id) const {
@@ -721,6 +726,20 @@ void mrs_model::process(Frame &frame) {
       cnt_snap_errors++;
       set_error(MRS_ERR_SNAP_READ);
     }
+
+    // Demultiplex a DDM snapshot that was read without error
+    int32_t ddm[4] = {0, 0, 0, 0};
+    if (frame.ddm()) {
+      if (read_error) {
+        ddm[3] = doppler < 64 ? int32_t(doppler) : int32_t(doppler) - 128;
+      } else {
+        uint32_t demuxed[MRS_N_CH];
+        mrs_ddm_demux(n_tx, cfg[MRS_CFG_N_DDM] & 0xF, cfg[MRS_CFG_DDM_WEAK] & 0xFFFF, doppler,
+                      snapshot, demuxed, ddm);
+        std::copy(demuxed, demuxed + MRS_N_CH, snapshot);
+      }
+    }
+
     int32_t elem_i[MRS_N_ELEM], elem_q[MRS_N_ELEM];
     mrs_snap_calibrate(table(frame, MRS_TBL_CHANNEL_MAP).data(),
                        table(frame, MRS_TBL_CALIBRATION).data(), snapshot, elem_i, elem_q);
@@ -728,11 +747,11 @@ void mrs_model::process(Frame &frame) {
       std::fill(elem_i, elem_i + MRS_N_ELEM, 0);
       std::fill(elem_q, elem_q + MRS_N_ELEM, 0);
     }
-    const uint64_t bf = mrs_bf(cfg, elem_i, elem_q, noise);
+    const uint64_t bf = mrs_bf_ddm(cfg, elem_i, elem_q, noise, ddm[1]);
     std::vector<int64_t> products(2 * MRS_N_STEER);
     int64_t scalars[4];
-    const uint64_t dml1 = mrs_dml1(cfg, large[0].data(), elem_i, elem_q, noise, read_error, frame.requests,
-                                   products.data(), scalars);
+    const uint64_t dml1 = mrs_dml1_ddm(cfg, large[0].data(), elem_i, elem_q, noise, read_error,
+                                       frame.requests, products.data(), scalars, ddm[1]);
     const bool requested = (dml1 >> 1) & 1;
     const bool capped = dml1 & 1;
     capped_any |= capped;
@@ -742,8 +761,8 @@ void mrs_model::process(Frame &frame) {
       dml2 = mrs_dml2(cfg, large[1].data(), products.data(), scalars);
     }
     uint32_t words[MRS_ENTRY_WORDS];
-    mrs_pcw_record(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
-                   format_bad);
+    mrs_pcw_record_ddm(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
+                       format_bad, ddm);
     bool failed;
     write_entry(words, failed);
     if (failed) failed_writes++;
@@ -760,9 +779,9 @@ void mrs_model::process(Frame &frame) {
   if (capped_any) summary_flags |= 64;
   if (read_errors) summary_flags |= 128;
   uint32_t words[MRS_ENTRY_WORDS];
-  mrs_pcw_summary(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
-                  frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
-                  sat16(read_errors), words, frame.format_error);
+  mrs_pcw_summary_ddm(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
+                      frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
+                      sat16(read_errors), words, frame.format_error, frame.ddm());
   bool failed;
   write_entry(words, failed);
   cnt_frames_done++;

@@ -38,6 +38,14 @@ extern "C" uint64_t mrs_dml1(const uint32_t *cfg, const uint32_t *direction,
                              const int32_t *row_i, const int32_t *row_q, uint32_t noise,
                              uint32_t read_error, uint32_t requests, int64_t *products,
                              int64_t *scalars) {
+  return mrs_dml1_ddm(cfg, direction, row_i, row_q, noise, read_error, requests, products,
+                      scalars, 0);
+}
+
+extern "C" uint64_t mrs_dml1_ddm(const uint32_t *cfg, const uint32_t *direction,
+                                 const int32_t *row_i, const int32_t *row_q, uint32_t noise,
+                                 uint32_t read_error, uint32_t requests, int64_t *products,
+                                 int64_t *scalars, int32_t ddm_exp) {
   // Block exponent and normalized row
   uint32_t bits = 0;
   for (int m = 0; m < MRS_N_AZ; m++) {
@@ -121,7 +129,7 @@ extern "C" uint64_t mrs_dml1(const uint32_t *cfg, const uint32_t *direction,
   const uint64_t tau_1 = cfg[MRS_CFG_DML_TAU1] & 0xFFFF;
   const uint64_t cap = cfg[MRS_CFG_DML_REQ_CAP] & 0x1FFF;
   unsigned __int128 noise_term = static_cast<unsigned __int128>(tau_n) * noise_value;
-  const int shift = 2 * b - 12;
+  const int shift = 2 * (b - ddm_exp) - 12;
   noise_term = shift >= 0 ? noise_term << shift : noise_term >> -shift;
   const bool wanted = !read_error && !edge && (static_cast<unsigned __int128>(r1) << 16) >
                                          static_cast<unsigned __int128>(tau_1) * energy &&

@@ -65,7 +65,7 @@ extern "C" {
 
 /* Pending configuration; word i of a configuration image is register 0x100 + 4 i */
 #define MRS_REG_CFG_BASE 0x100
-#define MRS_CFG_WORDS 25
+#define MRS_CFG_WORDS 28
 #define MRS_CFG_N_TX 0
 #define MRS_CFG_N_LOOP 1
 #define MRS_CFG_N_SAMP 2
@@ -91,6 +91,9 @@ extern "C" {
 #define MRS_CFG_DC_BASE1_LO 22
 #define MRS_CFG_DC_BASE1_HI 23
 #define MRS_CFG_CUBE_FORMAT 24
+#define MRS_CFG_MIMO_MODE 25
+#define MRS_CFG_N_DDM 26
+#define MRS_CFG_DDM_WEAK 27
 
 /* Tables */
 #define MRS_TBL_RANGE_WINDOW 0
@@ -192,6 +195,11 @@ void mrs_ddm_demux(uint32_t m, uint32_t n_ddm, uint32_t weak_factor, uint32_t do
 uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
                 uint32_t noise);
 
+/* Coarse beamformer of a row with the DDM exponent e_d of its detection (0 in TDM,
+   where it equals mrs_bf) */
+uint64_t mrs_bf_ddm(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
+                    uint32_t noise, int32_t ddm_exp);
+
 /*
  * Single-target DML over the azimuth row (elements 0 to 63). requests is the
  * number of two-target requests the frame has made before this detection. products receives r_s for
@@ -202,6 +210,12 @@ uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_
 uint64_t mrs_dml1(const uint32_t *cfg, const uint32_t *direction, const int32_t *row_i,
                   const int32_t *row_q, uint32_t noise, uint32_t read_error, uint32_t requests,
                   int64_t *products, int64_t *scalars);
+
+/* DML1 with the DDM exponent e_d of the detection in the noise term of the residual
+   test (0 in TDM, where it equals mrs_dml1) */
+uint64_t mrs_dml1_ddm(const uint32_t *cfg, const uint32_t *direction, const int32_t *row_i,
+                      const int32_t *row_q, uint32_t noise, uint32_t read_error,
+                      uint32_t requests, int64_t *products, int64_t *scalars, int32_t ddm_exp);
 
 /* Two-target DML over the products of one request; returns mrs_dml2_res_t */
 uint64_t mrs_dml2(const uint32_t *cfg, const uint32_t *pair, const int64_t *products,
@@ -218,6 +232,19 @@ void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t 
                      uint32_t failed_writes, uint32_t requests, uint32_t flags,
                      uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
                      uint32_t *words, uint32_t format_error);
+
+/* Record and summary of a DDM frame. ddm holds the demultiplexer result as info of
+   mrs_ddm_demux (rotation, exponent, weak flag, full Doppler index), packed as given
+   into bits 171:160, 179:176, 188:184 and record flag 7, so pass the result of a failed
+   read (0, 0, 0, d_s) for a read or format error. The summary sets flag 9 when ddm is 1.
+   The other fields are those of mrs_pcw_record and mrs_pcw_summary. */
+void mrs_pcw_record_ddm(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
+                        uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
+                        uint32_t format_error, const int32_t *ddm);
+void mrs_pcw_summary_ddm(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                         uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                         uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                         uint32_t *words, uint32_t format_error, uint32_t ddm);
 
 /*
  * BFP block of 16 receivers in MRS_BFP_BLOCK_WORDS words, with bit n of the 32-byte

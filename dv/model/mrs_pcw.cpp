@@ -74,6 +74,15 @@ void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uin
   words[4] = cfar_snr | (noise << 16);
 }
 
+void mrs_pcw_record_ddm(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
+                        uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
+                        uint32_t format_error, const int32_t *ddm) {
+  mrs_pcw_record(frame, seq, det, bf, dml1, dml2, frame_flags, read_error, words, format_error);
+  words[1] |= (uint32_t(ddm[2]) & 1) << 31;
+  words[5] = (uint32_t(ddm[3]) & 0xFFF) | ((uint32_t(ddm[0]) & 0xF) << 16) |
+             ((uint32_t(ddm[1]) & 0x1F) << 24);
+}
+
 void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
                      uint32_t failed_writes, uint32_t requests, uint32_t flags,
                      uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
@@ -85,6 +94,15 @@ void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t 
   words[3] = (requests & 0x1FFF) | ((flags & 0xFF) << 16) | ((format_error & 1) << 24);
   words[4] = (range_sat & 0xFFFF) | ((doppler_sat & 0xFFFF) << 16);
   words[5] = read_errors & 0xFFFF;
+}
+
+void mrs_pcw_summary_ddm(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                         uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                         uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                         uint32_t *words, uint32_t format_error, uint32_t ddm) {
+  mrs_pcw_summary(frame, records, total, drops, failed_writes, requests, flags, range_sat,
+                  doppler_sat, read_errors, words, format_error);
+  words[3] |= (ddm & 1) << 25;
 }
 
 }  // extern "C"

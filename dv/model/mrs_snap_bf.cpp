@@ -92,6 +92,11 @@ int lowest_max(const uint64_t *power, int n) {
 
 extern "C" uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
                            uint32_t noise) {
+  return mrs_bf_ddm(cfg, elem_i, elem_q, noise, 0);
+}
+
+extern "C" uint64_t mrs_bf_ddm(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
+                               uint32_t noise, int32_t ddm_exp) {
   (void)cfg;
   int64_t az_re[64], az_im[64], el_re[8], el_im[8];
   uint64_t az_power[64], el_power[8];
@@ -120,7 +125,7 @@ extern "C" uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int
   // SNR of the azimuth peak over the CFAR noise
   int32_t beam_snr = 0;
   if (p_az != 0) {
-    beam_snr = static_cast<int32_t>(log2_entry(p_az)) + 32 * az_exp + 128 -
+    beam_snr = static_cast<int32_t>(log2_entry(p_az)) + 32 * (az_exp + ddm_exp) + 128 -
                static_cast<int32_t>(log2_entry(mrs_nci_decode(noise & 0xFFFF)));
     beam_snr = std::clamp(beam_snr, 0, 511);
   }
