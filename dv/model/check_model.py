@@ -471,6 +471,7 @@ def load_block(lib):
     lib.mrs_model_error_range.argtypes = [vp, u64, u64, u32]
     lib.mrs_model_corrupt_range.argtypes = [vp, u64, u64]
     lib.mrs_model_frame_config.argtypes = [vp, u32, U32]
+    lib.mrs_model_frame_done.argtypes = [vp, u32]
     lib.mrs_model_register.argtypes = [vp, u32]
     lib.mrs_model_register.restype = u32
     lib.mrs_snap_calibrate.argtypes = [U32, U32, U32, I32, I32]
@@ -486,6 +487,7 @@ class BlockModel:
         self.lib = lib
         self.handle = ctypes.c_void_p(lib.mrs_model_new())
         self.refused = 0
+        self.released = 0
         self.write(0x02C, 13)
         self.write(0x024, 0x20000000)
         self.tables(small, 0)
@@ -519,7 +521,16 @@ class BlockModel:
 
     def stream(self, beats):
         for data, user, last in beats:
+            if user >> 15:
+                self.release()
             self.lib.mrs_model_stream_beat(self.handle, data, user, last)
+
+    def release(self):
+        """Report every summary written so far as done, as its write response would"""
+        for words in self.entries()[self.released:]:
+            if words[0] >> 30 == 2:
+                self.lib.mrs_model_frame_done(self.handle, int(words[0]) & 0xFFFF)
+        self.released = self.lib.mrs_model_entry_count(self.handle)
 
     def memory(self, addr, count):
         buffer = ctypes.create_string_buffer(count)
@@ -1220,11 +1231,69 @@ def check_ddm_registers(lib):
           not commit(13, 0, 1), "TDM commit does not check N_DDM")
 
 
+def check_block_admission(lib):
+    print("block model: a frame start waits for the slot of frame n - 2")
+    cfg, small, large, beats = block_setup()
+    lib.mrs_model_frame_count.argtypes = [ctypes.c_void_p]
+    lib.mrs_model_frame_count.restype = ctypes.c_uint32
+    start = [k for k, (_, user, _) in enumerate(beats) if user >> 15]
+    check(start == [0], "scene frame has one frame start")
+    tau = np.zeros(CFG_WORDS, np.uint32)
+
+    # Stream frames 0 and 1, then the start of frame 2 and the beat behind it
+    model = BlockModel(lib, cfg, small, large)
+    model.stream(beats)
+    for data, user, last in beats:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    for data, user, last in beats[:2]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    frames = lib.mrs_model_frame_count(model.handle)
+    check(frames == 2 and model.register(0x018) == 2 and len(model.entries()) % 2 == 0,
+          "frame 2 not admitted while frame 0 is not done (%d frames)" % frames)
+
+    # Commit while it waits, then release frame 0
+    model.write(0x100 + 4 * CFG["dml_tau1"], 777)
+    model.write(0x004, 1)
+    armed = model.read(0x008)[0] >> 1 & 1
+    lib.mrs_model_frame_done(model.handle, 0)
+    lib.mrs_model_frame_config(model.handle, 2, tau)
+    check(armed == 1 and lib.mrs_model_frame_count(model.handle) == 3 and
+          tau[CFG["dml_tau1"]] == 777 and model.read(0x008)[0] >> 1 & 1 == 0 and
+          model.refused == 0,
+          "frame 2 admitted when frame 0 is done, with the set committed while it waited")
+
+    # The rest of frame 2 gives the records of frame 0 under the new DML_TAU1
+    for data, user, last in beats[2:]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    records, summaries = records_of(model.entries())
+    first = [r for r in records if r[0] & 0xFFFF == 0]
+    third = [r for r in records if r[0] & 0xFFFF == 2]
+    check(len(summaries) == 3 and len(third) == len(first) and
+          all(np.array_equal(a[1:], b[1:]) for a, b in zip(first, third)),
+          "frame 2 completes with %d records like frame 0" % len(third))
+
+    # A frame start that aborts frame n - 1 still waits for frame n - 2
+    model = BlockModel(lib, cfg, small, large)
+    model.stream(beats)
+    for data, user, last in beats[:1000]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    for data, user, last in beats[:1]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    summaries = records_of(model.entries())[1]
+    aborted = len(summaries) == 2 and (int(summaries[1][3]) >> 16) & 1 == 1
+    waiting = lib.mrs_model_frame_count(model.handle) == 2
+    lib.mrs_model_frame_done(model.handle, 1)
+    still = lib.mrs_model_frame_count(model.handle) == 2
+    lib.mrs_model_frame_done(model.handle, 0)
+    check(aborted and waiting and still and lib.mrs_model_frame_count(model.handle) == 3,
+          "frame start aborts frame 1 at once and waits for frame 0, not frame 1")
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("library", help="shared library of the model")
     parser.add_argument("--trials", type=int, default=200)
-    parser.add_argument("--only", choices=["ddm"], help="run one group of checks")
+    parser.add_argument("--only", choices=["ddm", "admission"], help="run one group of checks")
     args = parser.parse_args()
     lib = load(args.library)
     if args.only == "ddm":
@@ -1233,6 +1302,10 @@ def main():
         check_ddm_exponent_rules(lib, np.random.default_rng(41))
         check_ddm_fields(lib)
         check_ddm_registers(lib)
+    if args.only == "admission":
+        load_block(lib)
+        check_block_admission(lib)
+    if args.only:
         passed = checks - len(failures)
         print("%d passed, %d failed" % (passed, len(failures)))
         return 1 if failures else 0
@@ -1252,6 +1325,7 @@ def main():
     check_ddm_exponent_rules(lib, np.random.default_rng(41))
     check_ddm_fields(lib)
     check_ddm_registers(lib)
+    check_block_admission(lib)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0

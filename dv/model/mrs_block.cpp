@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cstring>
+#include <deque>
 #include <memory>
 #include <unordered_map>
 #include <vector>
@@ -66,6 +67,12 @@ class Memory {
   std::unordered_map<uint64_t, std::unique_ptr<std::array<uint8_t, 4096>>> pages_;
 };
 
+struct Beat {
+  uint64_t data;
+  uint32_t user;
+  bool last;
+};
+
 struct Range {
   uint64_t lo, hi;
   uint32_t kind;
@@ -119,6 +126,7 @@ struct mrs_model {
   std::vector<uint32_t> chirp;  // 16 receivers x 256 bins of the current chirp
   std::vector<uint32_t> held;   // BFP blocks of both slots of the current pair, 256 bins each
   std::vector<Frame> frames;
+  std::deque<Beat> waiting;  // frame start held for its slot, and the beats behind it
 
   // Memory and ring
   Memory memory;
@@ -149,6 +157,7 @@ struct mrs_model {
     cnt_range_sat = cnt_doppler_sat = cnt_ring_errors = cnt_snap_errors = 0;
     cnt_frames_done = clip_flags = cnt_format_errors = 0;
     in_frame = false;
+    waiting.clear();
     frames.clear();
     entries.clear();
     entry_count = 0;
@@ -194,6 +203,11 @@ struct mrs_model {
       if (!frame.done && (frame.cfg[MRS_CFG_TABLE_SET] & 1) == set) return true;
     return false;
   }
+  bool slot_held(uint32_t slot) const {
+    for (const Frame &frame : frames)
+      if (!frame.done && frame.slot == slot) return true;
+    return false;
+  }
   bool angle_busy() const {
     for (const Frame &frame : frames)
       if (!frame.done) return true;
@@ -223,6 +237,8 @@ struct mrs_model {
   int apb_write(uint32_t addr, uint32_t data, uint32_t strb);
   int apb_read(uint32_t addr, uint32_t &data);
   void stream_beat(uint64_t data, uint32_t user, bool last);
+  bool judge(const Beat &input);
+  void release();
   void admit();
   void abort_frame();
   void line_done();
@@ -405,17 +421,32 @@ void mrs_model::abort_frame() {
 }
 
 void mrs_model::stream_beat(uint64_t data, uint32_t user, bool last) {
+  waiting.push_back({data, user, last});
+  release();
+}
+
+// Judge the waiting beats in order until a frame start finds its slot held
+void mrs_model::release() {
+  while (!waiting.empty() && judge(waiting.front())) waiting.pop_front();
+}
+
+// Returns false for a frame start that must wait for frame n - 2 to be done
+bool mrs_model::judge(const Beat &input) {
+  const uint64_t data = input.data;
+  const uint32_t user = input.user;
+  const bool last = input.last;
   const bool frame_start = (user >> 15) & 1;
   if (!configured) {
     cnt_discard++;
-    return;
+    return true;
   }
   if (in_frame && frame_start) abort_frame();
   if (!in_frame) {
     if (!frame_start) {
       cnt_discard++;
-      return;
+      return true;
     }
+    if (slot_held(frame_next & 1)) return false;
     admit();
   }
 
@@ -429,13 +460,14 @@ void mrs_model::stream_beat(uint64_t data, uint32_t user, bool last) {
   if (!marker_ok || short_line || long_line) {
     cnt_discard++;
     abort_frame();
-    return;
+    return true;
   }
 
   line.push_back(static_cast<uint32_t>(data));
   line.push_back(static_cast<uint32_t>(data >> 32));
   beat++;
   if (beat == beats) line_done();
+  return true;
 }
 
 void mrs_model::line_done() {
@@ -811,6 +843,7 @@ void mrs_model_stream_beat(mrs_model *model, uint64_t data, uint32_t user, uint3
 void mrs_model_frame_done(mrs_model *model, uint32_t frame) {
   for (Frame &entry : model->frames)
     if (entry.number == frame) entry.done = true;
+  model->release();
 }
 
 void mrs_model_error_range(mrs_model *model, uint64_t lo, uint64_t hi, uint32_t kind) {

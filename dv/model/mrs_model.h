@@ -256,11 +256,15 @@ int mrs_bfp_decode(const uint32_t *block, int16_t *i, int16_t *q);
 
 /*
  * Block model. Calls follow the order of events at the ports: an APB access when
- * it completes, a stream beat when it is accepted. An access that completes in
- * the cycle of a frame admission is judged on the state before the admission,
- * so pass it ahead of the beat. The exception is a commit that finds the set
- * not armed, which goes after the beat because it arms the set for the
- * following admission.
+ * it completes, a stream beat when it is accepted, and mrs_model_frame_done when
+ * the write response of a summary returns. An access that completes in the cycle
+ * of a frame admission is judged on the state before the admission, so pass it
+ * ahead of the beat. The exception is a commit that finds the set not armed,
+ * which goes after the beat because it arms the set for the following admission.
+ *
+ * A frame start is admitted only when the slot of its frame n is free, which is
+ * when frame n - 2 is done. Until then the model holds the frame start and the
+ * beats accepted behind it, and a commit in that time arms the set for frame n.
  */
 typedef struct mrs_model mrs_model;
 
@@ -277,7 +281,16 @@ int mrs_model_apb_read(mrs_model *model, uint32_t addr, uint32_t *data);
 /* Accepted stream beat */
 void mrs_model_stream_beat(mrs_model *model, uint64_t data, uint32_t user, uint32_t last);
 
-/* Summary response of frame returned, so its table set is released */
+/*
+ * Frame done: call it when the write response (OKAY or error) of the frame's
+ * summary returns, after the APB access that completes in the same cycle. It
+ * releases the frame's table set and slot. A frame start waiting for that slot
+ * is admitted inside this call with the set armed at that moment, and the beats
+ * held behind it are judged. The block admits that frame a few cycles after the
+ * response, so a commit that completes in between is given to the waiting frame
+ * by the block and to the next frame by the model. Without this call the model
+ * admits no frame after the second.
+ */
 void mrs_model_frame_done(mrs_model *model, uint32_t frame);
 
 /* Memory answers accesses in [lo, hi) with an error; kind 1 reads, 2 writes, 3 both */
@@ -299,7 +312,8 @@ void mrs_model_mem_read(mrs_model *model, uint64_t addr, uint8_t *data, uint64_t
 uint32_t mrs_model_entry_count(const mrs_model *model);
 int mrs_model_entry(const mrs_model *model, uint32_t index, uint32_t *words);
 
-/* Frames admitted since the last reset, and two-target requests of a frame */
+/* Frames admitted since the last reset (a waiting frame start is not counted), and
+   two-target requests of a frame */
 uint32_t mrs_model_frame_count(const mrs_model *model);
 uint32_t mrs_model_frame_requests(const mrs_model *model, uint32_t frame);
 

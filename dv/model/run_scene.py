@@ -93,12 +93,25 @@ def main():
         write(addr, value)
     write(0x004, 1)
 
+    # Release the slot of every summary written so far, as its write response would
+    words = (ctypes.c_uint32 * 8)()
+    released = [0]
+
+    def release():
+        count = lib.mrs_model_entry_count(model)
+        for k in range(released[0], count):
+            lib.mrs_model_entry(model, k, words)
+            if words[0] >> 30 == 2:
+                lib.mrs_model_frame_done(model, words[0] & 0xFFFF)
+        released[0] = count
+
     # Stream every frame
     for config, raw in frames:
         for row in raw:
             data, user, last = struct.unpack("<QHB5x", row.tobytes())
+            if user >> 15:
+                release()
             lib.mrs_model_stream_beat(model, data, user, last)
-    words = (ctypes.c_uint32 * 8)()
     count = lib.mrs_model_entry_count(model)
     records = 0
     for k in range(count):
