@@ -553,7 +553,7 @@ def block_setup():
     spec = dict(mrs_dml_tables.defaults())
     spec.update(BLOCK_SPEC)
     fields = mrs_scene.config_words(spec)
-    cfg = np.zeros(25, np.uint32)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
     for name, value in fields.items():
         cfg[CFG[name]] = value & 0xFFFFFFFF
     array = mrs_scene.Array(7)

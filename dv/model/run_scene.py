@@ -121,16 +121,21 @@ def main():
             records += 1
             if not args.quiet:
                 w = list(words)
-                print("  record f%d s%d r%d d%d count %d flags 0x%02x az %d/%d az2 %d el %d snr %d/%d"
+                ddm = ""
+                if w[5]:
+                    ddm = " full %d rotation %d exp %d" % (((w[5] & 0xFFF) ^ 0x800) - 0x800,
+                                                          (w[5] >> 16) & 0xF,
+                                                          ((w[5] >> 24 & 0x1F) ^ 0x10) - 0x10)
+                print("  record f%d s%d r%d d%d count %d flags 0x%02x az %d/%d az2 %d el %d snr %d/%d%s"
                       % (w[0] & 0xFFFF, (w[0] >> 16) & 0x1FFF, w[1] & 0xFF, (w[1] >> 8) & 0x7F,
                          (w[1] >> 16) & 3, w[1] >> 24, w[2] & 0xFF, ((w[2] >> 8 & 0xFF) ^ 0x80) - 0x80,
-                         (w[2] >> 16) & 0xFF, w[3] & 7, (w[3] >> 16) & 0x1FF, w[4] & 0x1FF))
+                         (w[2] >> 16) & 0xFF, w[3] & 7, (w[3] >> 16) & 0x1FF, w[4] & 0x1FF, ddm))
         else:
             w = list(words)
-            print("summary frame %d records %d total %d drops %d failed %d requests %d flags 0x%02x "
+            print("summary frame %d records %d total %d drops %d failed %d requests %d flags 0x%03x "
                   "range_sat %d doppler_sat %d" % (w[0] & 0xFFFF, w[1] & 0x1FFF, w[1] >> 16,
                                                     w[2] & 0xFFFF, w[2] >> 16, w[3] & 0x1FFF,
-                                                    (w[3] >> 16) & 0xFF, w[4] & 0xFFFF, w[4] >> 16))
+                                                    (w[3] >> 16) & 0x3FF, w[4] & 0xFFFF, w[4] >> 16))
     print("%d entries, %d records" % (count, records))
 
 

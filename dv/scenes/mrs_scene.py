@@ -25,7 +25,13 @@ CFG_OFFSETS = {
     "rc_base0_lo": 0x140, "rc_base0_hi": 0x144, "rc_base1_lo": 0x148,
     "rc_base1_hi": 0x14C, "dc_base0_lo": 0x150, "dc_base0_hi": 0x154,
     "dc_base1_lo": 0x158, "dc_base1_hi": 0x15C, "cube_format": 0x160,
+    "mimo_mode": 0x164, "n_ddm": 0x168, "ddm_weak": 0x16C,
 }
+
+DDM_KEYS = ("mimo_mode", "n_ddm", "ddm_weak")
+
+# DML_TAU_NOISE of a DDM frame, 16 channels in the formula of the TDM value 342
+DDM_TAU_NOISE = 4104
 
 CFG_DEFAULTS = {
     "n_tx": 4, "n_loop": 16, "n_samp": 32, "n_range": 16,
@@ -35,6 +41,7 @@ CFG_DEFAULTS = {
     "rc_base0_lo": 0x10000000, "rc_base0_hi": 0, "rc_base1_lo": 0x12000000,
     "rc_base1_hi": 0, "dc_base0_lo": 0x14000000, "dc_base0_hi": 0,
     "dc_base1_lo": 0x16000000, "dc_base1_hi": 0, "cube_format": 0,
+    "mimo_mode": 0, "n_ddm": 1, "ddm_weak": 0x0400,
 }
 
 
@@ -112,6 +119,10 @@ def window_words(kind, size, length=None):
     return [int(v) for v in np.clip(np.round(w * 65536), 0, 65535)]
 
 
+def is_ddm(spec):
+    return bool(number(spec.get("mimo_mode", 0)) & 1)
+
+
 def phase_words(n_tx):
     return [int(np.floor(2**24 * t / (n_tx * 128) + 0.5)) & 0xFFFFFF if t < n_tx else 0
             for t in range(N_TX_MAX)]
@@ -123,7 +134,7 @@ def small_tables(array, spec):
         0: window_words(spec.get("range_window", "hann"), 256, number(spec.get("n_samp", 256))),
         1: window_words(spec.get("doppler_window", "hann"), 128, number(spec.get("n_loop", 128))),
         2: phase_words(n_tx),
-        3: array.channel_map(n_tx),
+        3: array.channel_map(number(spec.get("n_ddm", 1)) if is_ddm(spec) else n_tx),
         4: array.calibration(),
     }
 
@@ -135,7 +146,7 @@ def large_tables(array, spec):
 
 # Stream
 
-def random_targets(spec, rng):
+def random_targets(spec, rng, doppler=(-60, 60)):
     """Targets drawn from ranges given in the case, pairs 1.2 beamwidths apart by default"""
     if not spec:
         return []
@@ -144,7 +155,7 @@ def random_targets(spec, rng):
     for _ in range(spec["count"]):
         target = {
             "range": float(rng.uniform(*spec.get("range", [2, 30]))),
-            "doppler": float(rng.uniform(*spec.get("doppler", [-60, 60]))),
+            "doppler": float(rng.uniform(*spec.get("doppler", doppler))),
             "az": float(rng.uniform(*spec.get("az", [20, 235]))),
             "amp": float(rng.uniform(*spec.get("amp", [0.02, 0.05]))),
             "phase": float(rng.uniform(0, 2 * np.pi)),
@@ -158,6 +169,29 @@ def random_targets(spec, rng):
     return targets
 
 
+def ddm_codes(n_tx, n_ddm, chirps):
+    """Phase code exp(j 2 pi c t / M) of transmitter t on chirp c, shape chirps + (n_ddm,)"""
+    t = np.arange(n_ddm)
+    return np.exp(2j * np.pi * np.multiply.outer(chirps % n_tx, t) / n_tx)
+
+
+def ddm_chirps(array, n_tx, n_ddm, n_loop, targets):
+    """Receiver values of a DDM frame at one range bin, shape (n_loop * M, 16)
+
+    A target's doppler is its full index in 128 M bins, and transmitter t adds
+    the code of sub-band t on top of it."""
+    chirps = np.arange(n_loop * n_tx)
+    values = np.zeros((n_loop * n_tx, N_RX), complex)
+    for target in targets:
+        u = (float(target.get("az", 127.5)) - 127.5) / 144.0
+        resp = array.response(u, float(target.get("el", 0))).reshape(N_TX_MAX, N_RX)[:n_ddm]
+        carrier = np.exp(1j * (2 * np.pi * float(target.get("doppler", 0)) * chirps /
+                               (128 * n_tx) + float(target.get("phase", 0))))
+        values += float(target.get("amp", 0.1)) * 32767 * carrier[:, None] * \
+            (ddm_codes(n_tx, n_ddm, chirps) @ resp)
+    return values
+
+
 def frame_samples(array, cfg, frame, rng):
     """Complex samples of one frame, shape (loops, slots, receivers, samples)"""
     n_tx, n_loop, n_samp = cfg["n_tx"], cfg["n_loop"], cfg["n_samp"]
@@ -166,18 +200,26 @@ def frame_samples(array, cfg, frame, rng):
     rx = np.arange(N_RX)[None, None, :, None]
     n = np.arange(n_samp)[None, None, None, :]
     data = np.zeros((n_loop, n_tx, N_RX, n_samp), complex)
-    for target in frame.get("targets", []) + random_targets(frame.get("random_targets"), rng):
+    ddm = is_ddm(cfg)
+    doppler = (-64 * n_tx, 64 * n_tx) if ddm else (-60, 60)
+    for target in frame.get("targets", []) + random_targets(frame.get("random_targets"), rng,
+                                                            doppler):
         amp = float(target.get("amp", 0.1)) * 32767
         rbin = float(target["range"])
         dbin = float(target.get("doppler", 0))
         u = (float(target.get("az", 127.5)) - 127.5) / 144.0
         w = float(target.get("el", 0))
         phase0 = float(target.get("phase", 0))
-        resp = array.response(u, w).reshape(N_TX_MAX, N_RX)[:n_tx]
         chirp = loops * n_tx + slots
+
+        # Give every chirp of a DDM frame all transmitters, each with its code
+        if ddm:
+            resp = array.response(u, w).reshape(N_TX_MAX, N_RX)[:cfg["n_ddm"]]
+            resp = (ddm_codes(n_tx, cfg["n_ddm"], chirp[..., 0, 0]) @ resp)[..., None]
+        else:
+            resp = array.response(u, w).reshape(N_TX_MAX, N_RX)[:n_tx][None, :, :, None]
         data += amp * np.exp(1j * (2 * np.pi * rbin * n / 256 +
-                                   2 * np.pi * dbin * chirp / (128 * n_tx) + phase0)) * \
-            resp[None, :, :, None]
+                                   2 * np.pi * dbin * chirp / (128 * n_tx) + phase0)) * resp
     sigma = float(frame.get("noise", 0))
     if sigma:
         data += sigma * (rng.standard_normal(data.shape) + 1j * rng.standard_normal(data.shape))
@@ -311,17 +353,22 @@ def generate(case, out_dir):
     configs = []
     for spec in case["configs"]:
         merged = dict(defaults)
+        if is_ddm(spec):
+            merged["dml_tau_noise"] = DDM_TAU_NOISE
         merged.update(spec)
         configs.append(config_words(merged))
 
-    # Configurations and tables. CUBE_FORMAT is written only by cases that set
-    # it, so the older cases keep their register writes.
+    # Configurations and tables. CUBE_FORMAT and the DDM registers are written
+    # only by cases that set them, so the older cases keep their register writes.
     formats = any("cube_format" in spec for spec in case["configs"])
+    modes = any(key in spec for spec in case["configs"] for key in DDM_KEYS)
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
         for index, cfg in enumerate(configs):
             handle.write("config %d\n" % index)
             for key, offset in CFG_OFFSETS.items():
                 if key == "cube_format" and not formats:
+                    continue
+                if key in DDM_KEYS and not modes:
                     continue
                 handle.write("%03x %08x\n" % (offset, cfg[key] & 0xFFFFFFFF))
     with open(os.path.join(out_dir, "tables.txt"), "w") as handle:
