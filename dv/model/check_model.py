@@ -3,6 +3,7 @@
 
 import argparse
 import ctypes
+import json
 import os
 import sys
 
@@ -22,6 +23,7 @@ U64 = np.ctypeslib.ndpointer(np.uint64, flags="C")
 I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
 
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
+DDM_CASE = os.path.join(HERE, "..", "tests", "cases", "model_ddm.json")
 CFG_CUBE_FORMAT = 24
 CFG_WORDS = 28
 
@@ -78,6 +80,8 @@ def load(path):
     u32, u64 = ctypes.c_uint32, ctypes.c_uint64
     lib.mrs_pcw_record_ddm.argtypes = [u32, u32, u64, u64, u64, u64, u32, u32, U32, u32, I32]
     lib.mrs_pcw_summary_ddm.argtypes = [u32] * 10 + [U32, u32, u32]
+    lib.mrs_dml2.argtypes = [U32, U32, I64, I64]
+    lib.mrs_dml2.restype = ctypes.c_uint64
     return lib
 
 
@@ -1181,7 +1185,6 @@ def check_ddm_fields(lib):
         info = np.array([rotation, exponent, weak, full], np.int32)
         lib.mrs_pcw_record_ddm(4, 9, det, bf, dml1, 0, 0x10, 0, words, 0, info)
         bits = sum(int(w) << (32 * k) for k, w in enumerate(words))
-        signed = lambda v, n: v - (1 << n) if v >> (n - 1) else v
         ok &= signed((bits >> 160) & 0xFFF, 12) == full
         ok &= (bits >> 176) & 0xF == rotation
         ok &= signed((bits >> 184) & 0x1F, 5) == exponent
@@ -1289,6 +1292,239 @@ def check_block_admission(lib):
           "frame start aborts frame 1 at once and waits for frame 0, not frame 1")
 
 
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def wrap_full(index, m):
+    return (index + 64 * m) % (128 * m) - 64 * m
+
+
+def ddm_fields(words):
+    """Full Doppler index, rotation, exponent and weak flag of a record"""
+    return (signed(int(words[5]), 12), (int(words[5]) >> 16) & 0xF,
+            signed(int(words[5]) >> 24, 5), int(words[1]) >> 31)
+
+
+def ddm_block_setup(case):
+    spec = dict(mrs_dml_tables.defaults())
+    spec["dml_tau_noise"] = mrs_scene.DDM_TAU_NOISE
+    spec.update(case["configs"][0])
+    fields = mrs_scene.config_words(spec)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
+    for name, value in fields.items():
+        cfg[CFG[name]] = value & 0xFFFFFFFF
+    array = mrs_scene.Array(7)
+    small = mrs_scene.small_tables(array, case["table_sets"][0])
+    large = mrs_scene.large_tables(array, {})
+    words = mrs_scene.frame_samples(array, fields, case["frames"][0],
+                                    np.random.default_rng(case["seed"]))
+    return cfg, small, large, mrs_scene.frame_beats(fields, words)
+
+
+def expected_ddm_records(lib, model, cfg, small, large, records):
+    """Records rebuilt from the detections and the model's Doppler cube, one unit at a time"""
+    m, n_ddm, weak = int(cfg[CFG["n_tx"]]), int(cfg[CFG["n_ddm"]]), int(cfg[CFG["ddm_weak"]])
+    direction = np.array(large[5], np.uint32)
+    pair = np.array(large[6], np.uint32)
+    requests = 0
+    expected = []
+    for seq, record in enumerate(records):
+        r, d = int(record[1]) & 0xFF, (int(record[1]) >> 8) & 0x7F
+        det = lib.mrs_det_pack(r, d, int(record[4]) & 0x1FF, int(record[4]) >> 16)
+        snapshot = model.memory(DC_BASE + (r * 128 + d) * 768, 768).view(np.uint32).copy()
+        demuxed = np.zeros(192, np.uint32)
+        info = np.zeros(4, np.int32)
+        lib.mrs_ddm_demux(m, n_ddm, weak, d, snapshot, demuxed, info)
+        elem_i = np.zeros(72, np.int32)
+        elem_q = np.zeros(72, np.int32)
+        lib.mrs_snap_calibrate(np.array(small[3], np.uint32), np.array(small[4], np.uint32),
+                               demuxed, elem_i, elem_q)
+        noise = int(record[4]) >> 16
+        bf = lib.mrs_bf_ddm(cfg, elem_i, elem_q, noise, int(info[1]))
+        products = np.zeros(512, np.int64)
+        scalars = np.zeros(4, np.int64)
+        dml1 = lib.mrs_dml1_ddm(cfg, direction, elem_i[:64].copy(), elem_q[:64].copy(), noise,
+                                0, requests, products, scalars, int(info[1]))
+        dml2 = 0
+        if (dml1 >> 1) & 1:
+            requests += 1
+            dml2 = lib.mrs_dml2(cfg, pair, products, scalars)
+        words = np.zeros(8, np.uint32)
+        lib.mrs_pcw_record_ddm(0, seq, det, bf, dml1, dml2, 0, 0, words, 0, info)
+        expected.append(words)
+    return expected
+
+
+def check_block_ddm(lib, case):
+    print("block model: a DDM frame against the units and the targets")
+    cfg, small, large, beats = ddm_block_setup(case)
+    m = int(cfg[CFG["n_tx"]])
+    model = BlockModel(lib, cfg, small, large)
+    model.stream(beats)
+    records, summaries = records_of(model.entries())
+    expected = expected_ddm_records(lib, model, cfg, small, large, records)
+    check(model.refused == 0 and len(records) >= 4 and
+          all(np.array_equal(a, b) for a, b in zip(records, expected)),
+          "%d records equal demultiplexer, calibration, beamformer, DML and writer units"
+          % len(records))
+    flags = (int(summaries[0][3]) >> 16) & 0x3FF
+    check(len(summaries) == 1 and flags == 0x200, "summary flags 0x%03X: flag 9 alone" % flags)
+
+    # Every target is found at its full Doppler index
+    found = []
+    for target in case["frames"][0]["targets"]:
+        full = int(round(target["doppler"]))
+        d_s = (full + 64) % 128 - 64
+        hits = [ddm_fields(r) for r in records
+                if int(r[1]) & 0xFF == round(target["range"]) and (int(r[1]) >> 8) & 0x7F
+                == d_s % 128]
+        found.append(bool(hits) and hits[0][:2] == (full, (full - d_s) // 128 % m) and
+                     hits[0][3] == 0)
+    check(all(found), "targets at full Doppler %s found with their rotation, none weak"
+          % [t["doppler"] for t in case["frames"][0]["targets"]])
+
+    # A failed snapshot read gives rotation 0, exponent 0, no weak flag and d_s
+    failed = BlockModel(lib, cfg, small, large)
+    r, d = int(records[0][1]) & 0xFF, (int(records[0][1]) >> 8) & 0x7F
+    address = DC_BASE + (r * 128 + d) * 768
+    lib.mrs_model_error_range(failed.handle, address, address + 768, 1)
+    failed.stream(beats)
+    bad = records_of(failed.entries())[0][0]
+    check((int(bad[1]) >> 24) & 0x82 == 0x02 and ddm_fields(bad) == (signed(d, 7), 0, 0, 0),
+          "read error: flags 0x%02X, fields %s for bin %d" % (int(bad[1]) >> 24, ddm_fields(bad), d))
+
+    # The BFP format finds the same rotations and indices
+    cfg_bfp = cfg.copy()
+    cfg_bfp[CFG_CUBE_FORMAT] = 1
+    bfp = BlockModel(lib, cfg_bfp, small, large)
+    bfp.stream(beats)
+    bfp_records = records_of(bfp.entries())[0]
+    check([ddm_fields(r)[:2] for r in bfp_records] == [ddm_fields(r)[:2] for r in records],
+          "BFP frame: same full indices and rotations")
+
+
+# Error of a Doppler output near half scale against the exact phase step. The
+# window, twiddles and phase rotation are 16-bit, which gives up to about 1.7 LSB.
+SLOT_ERROR = 2.0
+
+
+def ddm_slot_reference(z, window, m, n_loop, d):
+    """Doppler bin d of every slot: windowed DFT over loops with the exact phase step"""
+    d_s = d if d < 64 else d - 128
+    loops = np.arange(n_loop)
+    kernel = window[:n_loop] * np.exp(-2j * np.pi * loops * d / 128)
+    slots = np.array([kernel @ z[p::m][:n_loop] for p in range(m)])
+    steps = np.exp(-2j * np.pi * np.arange(m) * d_s / (128 * m))
+    return slots * steps[:, None]
+
+
+def check_ddm_reference(lib, case, trials):
+    print("DDM chain against the double-precision 128 M-point FFT of every receiver")
+    spec = case["reference"]
+    rng = np.random.default_rng(spec["seed"])
+    array = mrs_scene.Array(7)
+    repeats = max(1, trials // 25)
+    counts = dict(cases=0, rotation=0, index=0, slots=0, channels=0, weak=0, wraps=0, far=0)
+    worst_slot = worst_ratio = 0.0
+    squares = 0.0
+    parts = 0
+    for m in spec["m"]:
+        phase = mrs_scene.phase_words(m)
+        for n_ddm in sorted({1, m - 1}):
+            for n_loop in spec["n_loop"]:
+                window_words = np.array(mrs_scene.window_words("hann", 128, n_loop), np.uint32)
+                window = window_words / 65536.0
+                for grid in (0.0, float(spec["off_grid"])):
+                    for _ in range(repeats):
+                        # Draw a target anywhere in the 128 M bins
+                        q_true = int(rng.integers(m))
+                        d_true = int(rng.integers(-60, 60))
+                        full = wrap_full(d_true + 128 * q_true, m)
+                        target = {"doppler": full + float(rng.uniform(-grid, grid)),
+                                  "az": float(rng.uniform(20, 235)), "amp": spec["amp"],
+                                  "phase": float(rng.uniform(0, 2 * np.pi))}
+                        chirps = mrs_scene.ddm_chirps(array, m, n_ddm, n_loop, [target])
+                        words = mrs_scene.pack_words(chirps)
+                        z = unpack(words.ravel()).reshape(words.shape)
+                        d = d_true % 128
+
+                        # Halve the first stages so that the peak lands near half scale
+                        slots_ref = ddm_slot_reference(z, window, m, n_loop, d)
+                        peak = np.max(np.abs(np.concatenate([slots_ref.real, slots_ref.imag])))
+                        halved = min(max(int(np.ceil(np.log2(peak / 16384))), 0), 7)
+                        slots_ref /= 2 ** halved
+                        cfg = config(n_tx=m, n_loop=n_loop, doppler_shift=(1 << halved) - 1)
+
+                        # Run every slot column through the Doppler model
+                        snapshot = np.zeros(192, np.uint32)
+                        clamps = 0
+                        for p in range(m):
+                            for x in range(16):
+                                column = np.zeros(128, np.uint32)
+                                column[:n_loop] = words[p::m, x][:n_loop]
+                                out = np.zeros(128, np.uint32)
+                                clamps += lib.mrs_doppler_fft(cfg, window_words, phase[p], column,
+                                                              out)
+                                snapshot[16 * p + x] = out[d]
+                        slot_error = unpack(snapshot[:16 * m]).reshape(m, 16) - slots_ref
+                        slot_error = max(np.max(np.abs(slot_error.real)),
+                                         np.max(np.abs(slot_error.imag)))
+                        worst_slot = max(worst_slot, slot_error)
+                        counts["slots"] += slot_error <= SLOT_ERROR and clamps == 0
+
+                        # Demultiplex, and take the long FFT of every receiver
+                        demuxed = np.zeros(192, np.uint32)
+                        info = np.zeros(4, np.int32)
+                        lib.mrs_ddm_demux(m, n_ddm, 0x400, d, snapshot, demuxed, info)
+                        q0, e, weak, index = (int(v) for v in info)
+                        weights = np.repeat(window[:n_loop], m)[:, None]
+                        spectrum = np.fft.fft(weights * z, 128 * m, axis=0) / 2 ** halved
+                        bins = (d_true + 128 * np.arange(m)) % (128 * m)
+                        power = np.sum(np.abs(spectrum[bins]) ** 2, axis=1)
+                        empty = [sum(power[(c + t) % m] for t in range(n_ddm, m))
+                                 for c in range(m)]
+                        counts["cases"] += 1
+                        counts["rotation"] += q0 == q_true == int(np.argmin(empty))
+                        counts["index"] += index == full
+                        counts["weak"] += weak == 0
+                        counts["wraps"] += q_true + n_ddm > m
+                        counts["far"] += abs(full) >= 64
+
+                        # Compare the channels within the rounding of the chain
+                        got = unpack(demuxed).reshape(12, 16)
+                        want = np.array([spectrum[(d_true + 128 * (q0 + t)) % (128 * m)]
+                                         for t in range(n_ddm)]) * 2.0 ** -e
+                        bound = 0.5 * np.sqrt(2) + 2.0 ** -e * (
+                            m * SLOT_ERROR * np.sqrt(2) +
+                            np.sum(np.abs(slots_ref), axis=0) * 0.5 * np.sqrt(2) / 65536)
+                        error = np.abs(got[:n_ddm] - want)
+                        worst_ratio = max(worst_ratio, float(np.max(error / bound)))
+                        squares += float(np.sum(error ** 2))
+                        parts += error.size
+                        counts["channels"] += bool(np.all(error <= bound)) and \
+                            not got[n_ddm:].any()
+    total = counts["cases"]
+    print("  %d snapshots at M %s, N_ddm 1 and M - 1, N_l %s, on and off the grid; "
+          "%d with copies past sub-band M - 1, %d beyond the folded range"
+          % (total, spec["m"], spec["n_loop"], counts["wraps"], counts["far"]))
+    check(counts["wraps"] > 0 and counts["far"] > total // 2, "copies wrap in %d snapshots"
+          % counts["wraps"])
+    check(counts["slots"] == total, "slot outputs unclamped and within %.1f LSB a part of the "
+          "exact-phase DFT over loops (worst %.2f LSB)" % (SLOT_ERROR, worst_slot))
+    check(counts["rotation"] == total, "rotation equals the true sub-band and the long FFT's "
+          "least empty-band power (%d of %d)" % (counts["rotation"], total))
+    check(counts["index"] == total, "full Doppler index equals the target's bin in 128 M "
+          "(%d of %d)" % (counts["index"], total))
+    check(counts["weak"] == total, "no noiseless rotation is weak (%d of %d)"
+          % (counts["weak"], total))
+    check(counts["channels"] == total,
+          "channels within 0.71 + 2^-e (2.83 M + 0.71 |Y| / 65536) LSB of the long FFT, "
+          "the rest zero (%d of %d, worst %.2f of the bound, RMS error %.2f LSB)"
+          % (counts["channels"], total, worst_ratio, np.sqrt(squares / max(parts, 1))))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("library", help="shared library of the model")
@@ -1302,6 +1538,10 @@ def main():
         check_ddm_exponent_rules(lib, np.random.default_rng(41))
         check_ddm_fields(lib)
         check_ddm_registers(lib)
+        with open(DDM_CASE) as handle:
+            case = json.load(handle)
+        check_block_ddm(lib, case)
+        check_ddm_reference(lib, case, args.trials)
     if args.only == "admission":
         load_block(lib)
         check_block_admission(lib)
@@ -1325,6 +1565,10 @@ def main():
     check_ddm_exponent_rules(lib, np.random.default_rng(41))
     check_ddm_fields(lib)
     check_ddm_registers(lib)
+    with open(DDM_CASE) as handle:
+        case = json.load(handle)
+    check_block_ddm(lib, case)
+    check_ddm_reference(lib, case, args.trials)
     check_block_admission(lib)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
