@@ -3,6 +3,7 @@
 
 import argparse
 import ctypes
+import json
 import os
 import sys
 
@@ -22,7 +23,9 @@ U64 = np.ctypeslib.ndpointer(np.uint64, flags="C")
 I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
 
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
+DDM_CASE = os.path.join(HERE, "..", "tests", "cases", "model_ddm.json")
 CFG_CUBE_FORMAT = 24
+CFG_WORDS = 28
 
 failures = []
 checks = 0
@@ -59,11 +62,31 @@ def load(path):
     lib.mrs_bfp_encode.argtypes = [I16, I16, U32]
     lib.mrs_bfp_decode.argtypes = [U32, I16, I16]
     lib.mrs_bfp_decode.restype = ctypes.c_int
+    lib.mrs_pcw_summary.argtypes = [ctypes.c_uint32] * 10 + [U32, ctypes.c_uint32]
+    lib.mrs_det_pack.argtypes = [ctypes.c_uint32] * 4
+    lib.mrs_det_pack.restype = ctypes.c_uint64
+    lib.mrs_bf_pack.argtypes = [ctypes.c_uint32, ctypes.c_uint32, ctypes.c_int32, ctypes.c_uint32]
+    lib.mrs_bf_pack.restype = ctypes.c_uint64
+    lib.mrs_dml1_pack.argtypes = [ctypes.c_uint32, ctypes.c_int32] + [ctypes.c_uint32] * 3
+    lib.mrs_dml1_pack.restype = ctypes.c_uint64
+    lib.mrs_ddm_demux.argtypes = [ctypes.c_uint32, ctypes.c_uint32, ctypes.c_uint32,
+                                  ctypes.c_uint32, U32, U32, I32]
+    lib.mrs_ddm_demux.restype = None
+    lib.mrs_bf_ddm.argtypes = [U32, I32, I32, ctypes.c_uint32, ctypes.c_int32]
+    lib.mrs_bf_ddm.restype = ctypes.c_uint64
+    lib.mrs_dml1_ddm.argtypes = [U32, U32, I32, I32, ctypes.c_uint32, ctypes.c_uint32,
+                                 ctypes.c_uint32, I64, I64, ctypes.c_int32]
+    lib.mrs_dml1_ddm.restype = ctypes.c_uint64
+    u32, u64 = ctypes.c_uint32, ctypes.c_uint64
+    lib.mrs_pcw_record_ddm.argtypes = [u32, u32, u64, u64, u64, u64, u32, u32, U32, u32, I32]
+    lib.mrs_pcw_summary_ddm.argtypes = [u32] * 10 + [U32, u32, u32]
+    lib.mrs_dml2.argtypes = [U32, U32, I64, I64]
+    lib.mrs_dml2.restype = ctypes.c_uint64
     return lib
 
 
 def config(**fields):
-    cfg = np.zeros(25, np.uint32)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
     merged = dict(mrs_scene.CFG_DEFAULTS)
     merged.update(mrs_dml_tables.defaults())
     merged.update(fields)
@@ -452,6 +475,7 @@ def load_block(lib):
     lib.mrs_model_error_range.argtypes = [vp, u64, u64, u32]
     lib.mrs_model_corrupt_range.argtypes = [vp, u64, u64]
     lib.mrs_model_frame_config.argtypes = [vp, u32, U32]
+    lib.mrs_model_frame_done.argtypes = [vp, u32]
     lib.mrs_model_register.argtypes = [vp, u32]
     lib.mrs_model_register.restype = u32
     lib.mrs_snap_calibrate.argtypes = [U32, U32, U32, I32, I32]
@@ -467,6 +491,7 @@ class BlockModel:
         self.lib = lib
         self.handle = ctypes.c_void_p(lib.mrs_model_new())
         self.refused = 0
+        self.released = 0
         self.write(0x02C, 13)
         self.write(0x024, 0x20000000)
         self.tables(small, 0)
@@ -500,7 +525,16 @@ class BlockModel:
 
     def stream(self, beats):
         for data, user, last in beats:
+            if user >> 15:
+                self.release()
             self.lib.mrs_model_stream_beat(self.handle, data, user, last)
+
+    def release(self):
+        """Report every summary written so far as done, as its write response would"""
+        for words in self.entries()[self.released:]:
+            if words[0] >> 30 == 2:
+                self.lib.mrs_model_frame_done(self.handle, int(words[0]) & 0xFFFF)
+        self.released = self.lib.mrs_model_entry_count(self.handle)
 
     def memory(self, addr, count):
         buffer = ctypes.create_string_buffer(count)
@@ -523,7 +557,7 @@ def block_setup():
     spec = dict(mrs_dml_tables.defaults())
     spec.update(BLOCK_SPEC)
     fields = mrs_scene.config_words(spec)
-    cfg = np.zeros(25, np.uint32)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
     for name, value in fields.items():
         cfg[CFG[name]] = value & 0xFFFFFFFF
     array = mrs_scene.Array(7)
@@ -634,7 +668,7 @@ def check_block_registers(lib, cfg, small, large):
     print("block model: CUBE_FORMAT, CNT_FORMAT_ERRORS and ID registers")
     model = BlockModel(lib, cfg, small, large)
     value, error = model.read(0x000)
-    check(value == 0x4D520101 and not error, "ID reads 0x%08X" % value)
+    check(value == 0x4D520102 and not error, "ID reads 0x%08X" % value)
     fresh = BlockModel.__new__(BlockModel)
     fresh.lib, fresh.handle, fresh.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
     check(fresh.read(0x160) == (0, 0), "CUBE_FORMAT resets to 0")
@@ -658,7 +692,7 @@ def check_block_bfp(lib):
     cfg_bfp[CFG_CUBE_FORMAT] = 1
     bfp = BlockModel(lib, cfg_bfp, small, large)
     bfp.stream(beats)
-    frame_cfg = np.zeros(25, np.uint32)
+    frame_cfg = np.zeros(CFG_WORDS, np.uint32)
     lib.mrs_model_frame_config(bfp.handle, 0, frame_cfg)
     check(frame_cfg[24] == 1 and bfp.refused == 0, "frame context holds CUBE_FORMAT")
 
@@ -867,12 +901,654 @@ def check_dml(lib, rng, trials):
     check(two_reference >= 0.9 * pairs, "double precision takes the two-target hypothesis")
 
 
+# DDM demultiplexer
+
+def ddm_run(lib, m, n_ddm, weak, doppler, snapshot):
+    out = np.zeros(192, np.uint32)
+    info = np.zeros(4, np.int32)
+    lib.mrs_ddm_demux(m, n_ddm, weak, doppler, np.ascontiguousarray(snapshot, np.uint32),
+                      out, info)
+    return out, [int(v) for v in info]
+
+
+def ddm_snapshot(slots):
+    """Pack an M x 16 array of complex slot samples into a 192-word snapshot"""
+    words = np.zeros(192, np.uint32)
+    words[:slots.size] = pack(slots.reshape(-1))
+    return words
+
+
+def ddm_reference(m, n_ddm, weak, doppler, snapshot):
+    """Integer demultiplexer in Python integers, from the arithmetic as written"""
+    x = unpack(snapshot)[:16 * m].reshape(m, 16)
+    x_i = [[int(v) for v in row] for row in x.real.astype(np.int64)]
+    x_q = [[int(v) for v in row] for row in x.imag.astype(np.int64)]
+    w_i = [int(round(65536 * np.cos(2 * np.pi * k / m))) for k in range(m)]
+    w_q = [int(round(-65536 * np.sin(2 * np.pi * k / m))) for k in range(m)]
+    a_i = [[sum(x_i[p][r] * w_i[p * q % m] - x_q[p][r] * w_q[p * q % m] for p in range(m))
+            for r in range(16)] for q in range(m)]
+    a_q = [[sum(x_i[p][r] * w_q[p * q % m] + x_q[p][r] * w_i[p * q % m] for p in range(m))
+            for r in range(16)] for q in range(m)]
+    parts = [a for rows in (a_i, a_q) for row in rows for a in row]
+    assert all(-2**36 <= a < 2**36 for a in parts)
+    u = 0
+    for a in parts:
+        u |= a if a >= 0 else -a - 1
+    s = max(u.bit_length() - 14, 0)
+
+    def rnd(v):
+        return (v + (1 << (s - 1))) >> s if s else v
+
+    big_i = [[rnd(a) for a in row] for row in a_i]
+    big_q = [[rnd(a) for a in row] for row in a_q]
+    power = [sum(big_i[q][r] ** 2 + big_q[q][r] ** 2 for r in range(16)) for q in range(m)]
+    empty = [sum(power[(c + t) % m] for t in range(n_ddm, m)) for c in range(m)]
+    q0 = min(range(m), key=lambda c: (empty[c], c))
+    second = min(empty[c] for c in range(m) if c != q0)
+    out = np.zeros(192, np.uint32)
+    for t in range(n_ddm):
+        q = (q0 + t) % m
+        for r in range(16):
+            out[16 * t + r] = (big_i[q][r] & 0xFFFF) | ((big_q[q][r] & 0xFFFF) << 16)
+    d_s = doppler if doppler < 64 else doppler - 128
+    full = d_s + 128 * q0
+    if full >= 64 * m:
+        full -= 128 * m
+    info = [q0, s - 16, int(second * 256 <= weak * empty[q0]), full]
+    return out, info, {"s": s, "u": u, "power": power, "empty": empty, "a_i": a_i, "a_q": a_q}
+
+
+def ddm_random_slots(rng, m, n_ddm, q0, level, noise):
+    """Slot samples of one snapshot with transmitters on sub-bands q0 + t"""
+    bands = np.zeros((m, 16), complex)
+    for t in range(n_ddm):
+        bands[(q0 + t) % m] = level * np.exp(2j * np.pi * rng.random(16))
+    bands += noise * (rng.standard_normal((m, 16)) + 1j * rng.standard_normal((m, 16)))
+    slots = np.fft.ifft(bands, axis=0)
+    peak = np.max(np.abs(np.concatenate([slots.real.ravel(), slots.imag.ravel()])))
+    return slots * min(1.0, 32000 / max(peak, 1e-9)) if level or noise else slots
+
+
+def check_ddm_demux(lib, rng, trials):
+    print("DDM demultiplexer against Python integers and the float DFT")
+    exact = 0
+    total = 0
+    worst = 0.0
+    cases = []
+    for m in range(2, 13):
+        for n_ddm in sorted({1, m // 2, m - 1}):
+            for _ in range(max(trials // 10, 2)):
+                q0 = int(rng.integers(m))
+                level = float(10 ** rng.uniform(0.3, 4.5))
+                noise = level * float(rng.uniform(0.0, 0.3))
+                slots = ddm_random_slots(rng, m, n_ddm, q0, level, noise)
+                cases.append((m, n_ddm, int(rng.integers(0, 1024)), int(rng.integers(128)),
+                              ddm_snapshot(slots)))
+    # Full-scale random words in every slot channel, including -32768
+    for _ in range(trials):
+        m = int(rng.integers(2, 13))
+        words = rng.integers(0, 2**32, 192, dtype=np.uint64).astype(np.uint32)
+        cases.append((m, int(rng.integers(1, m)), int(rng.integers(0, 65536)),
+                      int(rng.integers(128)), words))
+
+    for m, n_ddm, weak, doppler, words in cases:
+        out, info = ddm_run(lib, m, n_ddm, weak, doppler, words)
+        ref_out, ref_info, inner = ddm_reference(m, n_ddm, weak, doppler, words)
+        total += 1
+        if np.array_equal(out, ref_out) and info == ref_info:
+            exact += 1
+        elif total - exact <= 3:
+            print("  mismatch at M %d N_ddm %d: model %s, reference %s" % (m, n_ddm, info,
+                                                                        ref_info))
+
+        # Compare with the double-precision DFT across the slots
+        x = unpack(words)[:16 * m].reshape(m, 16)
+        spectrum = np.fft.fft(x, axis=0)
+        s = inner["s"]
+        scale = 2.0 ** (16 - s)
+        bound = 0.5 + np.sum(np.abs(x.real) + np.abs(x.imag), axis=0).max() * 0.5 / 2.0 ** s
+        got = unpack(out)[:16 * n_ddm].reshape(n_ddm, 16)
+        want = np.array([spectrum[(info[0] + t) % m] for t in range(n_ddm)]) * scale
+        error = max(np.max(np.abs(got.real - want.real)), np.max(np.abs(got.imag - want.imag)))
+        worst = max(worst, error / bound)
+    check(exact == total, "%d of %d snapshots bit-exact with the integer arithmetic"
+          % (exact, total))
+    check(worst <= 1.0, "float DFT within the twiddle and rounding bound (worst %.2f of it)"
+          % worst)
+
+    # Exponent rule on the model outputs of every case
+    ok = True
+    for m, n_ddm, weak, doppler, words in cases:
+        out, info = ddm_run(lib, m, n_ddm, weak, doppler, words)
+        _, _, inner = ddm_reference(m, n_ddm, weak, doppler, words)
+        s = info[1] + 16
+        parts = [a for rows in (inner["a_i"], inner["a_q"]) for row in rows for a in row]
+        largest = max(abs(a) for a in parts)
+        outputs = [(a + (1 << (s - 1))) >> s if s else a for a in parts]
+        biggest = max(abs(v) for v in outputs)
+        ok &= -16 <= info[1] <= 6 and biggest <= 16384 and (s == 0 or biggest >= 8192)
+        ok &= (s == 0 and largest < 2**14 + 1) or (s > 0 and largest >= 2**(s + 13))
+        ok &= all(-(2**(s + 14)) <= a < 2**(s + 14) for a in parts)
+    check(ok, "exponent from -16 to 6, outputs within 16,384 and at least 8,192 when shifted")
+
+    # Zero snapshot
+    out, info = ddm_run(lib, 5, 2, 0x400, 3, np.zeros(192, np.uint32))
+    check(info == [0, -16, 1, 3] and not out.any(),
+          "zero snapshot gives rotation 0, exponent -16, weak, index d_s")
+    out, info = ddm_run(lib, 5, 2, 0, 3, np.zeros(192, np.uint32))
+    check(info[2] == 1, "zero snapshot is weak even for a factor of 0")
+
+    # Largest band power reaches 2^33
+    slots = np.zeros((2, 16), complex)
+    slots[:] = -32768 - 32768j
+    _, _, inner = ddm_reference(2, 1, 0x400, 0, ddm_snapshot(slots))
+    out, info = ddm_run(lib, 2, 1, 0x400, 0, ddm_snapshot(slots))
+    check(max(inner["power"]) == 2**33 and info[1] == 2,
+          "equal full-scale slots give a band power of exactly 2^33 at exponent 2")
+
+    # Equal empty-band powers resolve to the lowest rotation
+    slots = np.zeros((2, 16), complex)
+    slots[0] = 1000 + 200j
+    ties = []
+    for weak in (255, 256):
+        _, info = ddm_run(lib, 2, 1, weak, 10, ddm_snapshot(slots))
+        ties.append(info)
+    check(ties[0][0] == 0 and ties[0][2] == 0 and ties[1][2] == 1,
+          "equal powers: rotation 0, weak at 256 and not at 255")
+
+    # Weak threshold exactly at S2 * 256 = w * S1
+    boundary = 0
+    tried = 0
+    for m in (3, 4, 7, 12):
+        for _ in range(20):
+            slots = ddm_random_slots(rng, m, 1, 0, 0.0, 3000.0)
+            words = ddm_snapshot(slots)
+            _, ref_info, inner = ddm_reference(m, 1, 0, 0, words)
+            best = inner["empty"][ref_info[0]]
+            second = sorted(inner["empty"])[1]
+            if best == 0:
+                continue
+            w = -(-second * 256 // best)
+            if w > 65535:
+                continue
+            tried += 1
+            below = ddm_run(lib, m, 1, w - 1, 0, words)[1][2]
+            at = ddm_run(lib, m, 1, w, 0, words)[1][2]
+            boundary += below == 0 and at == 1
+    check(tried > 40 and boundary == tried,
+          "weak flag turns on exactly at the least w with S2 * 256 <= w * S1 (%d of %d)"
+          % (boundary, tried))
+
+    # Channel order and full Doppler index wrap
+    order = 0
+    wraps = 0
+    count = 0
+    for m in range(2, 13):
+        for q0 in range(m):
+            n_ddm = m - 1
+            bands = np.zeros((m, 16), complex)
+            for t in range(n_ddm):
+                bands[(q0 + t) % m] = (t + 1) * 1000 * (1 + 0.5j) + np.arange(16) * 10
+            words = ddm_snapshot(np.fft.ifft(bands, axis=0))
+            for doppler in (0, 63, 64, 127):
+                out, info = ddm_run(lib, m, n_ddm, 0x400, doppler, words)
+                got = unpack(out).reshape(12, 16)
+                count += 1
+                ratios = [np.mean(np.abs(got[t])) for t in range(n_ddm)]
+                order += (info[0] == q0 and not got[n_ddm:].any()
+                          and all(ratios[t] < ratios[t + 1] for t in range(n_ddm - 1)))
+                d_s = doppler if doppler < 64 else doppler - 128
+                full = (d_s + 128 * q0 + 64 * m) % (128 * m) - 64 * m
+                wraps += info[3] == full and -64 * m <= info[3] < 64 * m
+    check(order == count, "transmitter t on channels 16 t to 16 t + 15 for every rotation"
+          " (%d of %d)" % (order, count))
+    check(wraps == count, "full Doppler index d_s + 128 q0 wrapped to -64 M to 64 M - 1"
+          " (%d of %d)" % (wraps, count))
+    edge = []
+    for m, q0, doppler, want in ((2, 1, 63, -65), (2, 0, 127, -1), (12, 11, 0, -128),
+                                 (12, 6, 0, 768 - 1536), (12, 5, 127, 639), (3, 2, 64, -192)):
+        bands = np.zeros((m, 16), complex)
+        bands[q0] = 5000
+        _, info = ddm_run(lib, m, 1, 0x400, doppler, ddm_snapshot(np.fft.ifft(bands, axis=0)))
+        edge.append(info[0] == q0 and info[3] == want)
+    check(all(edge), "full Doppler index at the wrap edges %s" % edge)
+
+
+def noise_word(exponent, mantissa):
+    return (exponent << 11) | mantissa
+
+
+def check_ddm_exponent_rules(lib, rng):
+    print("DDM exponent in the beamformer SNR and the DML1 noise term")
+    array = mrs_scene.Array(7)
+    tables = {k: np.array(v, np.uint32) for k, v in
+              mrs_dml_tables.build(array.steering()).items()}
+    cfg = config()
+
+    # Scaling the noise by 4^k must equal an exponent of -k
+    same_bf = same_dml = tried = 0
+    requested = 0
+    for _ in range(60):
+        level = 10 ** rng.uniform(2, 5)
+        i = np.round(rng.standard_normal(72) * level).astype(np.int32)
+        q = np.round(rng.standard_normal(72) * level).astype(np.int32)
+        i[:64] += np.round(level * 3 * np.cos(np.arange(64) * 0.7)).astype(np.int32)
+        exponent = int(rng.integers(13, 18))
+        mantissa = int(rng.integers(0, 2048))
+        for k in (-6, -3, -1, 1, 4, 8):
+            if not 1 <= exponent + 2 * k <= 31:
+                continue
+            tried += 1
+            base = noise_word(exponent, mantissa)
+            moved = noise_word(exponent + 2 * k, mantissa)
+            same_bf += (lib.mrs_bf_ddm(cfg, i, q, base, -k) == lib.mrs_bf(cfg, i, q, moved))
+            products = np.zeros(512, np.int64)
+            scalars = np.zeros(4, np.int64)
+            got = lib.mrs_dml1_ddm(cfg, tables[5], i[:64].copy(), q[:64].copy(), base, 0, 0,
+                                   products, scalars, -k)
+            want = lib.mrs_dml1(cfg, tables[5], i[:64].copy(), q[:64].copy(), moved, 0, 0,
+                                products, scalars)
+            same_dml += got == want
+            requested += (got >> 1) & 1
+    check(tried > 200 and same_bf == tried,
+          "beam SNR with e_d equals the SNR with the noise times 4^-e_d (%d of %d)"
+          % (same_bf, tried))
+    check(same_dml == tried and 0 < requested < tried,
+          "DML1 with e_d equals DML1 with the noise times 4^-e_d (%d of %d, %d requests)"
+          % (same_dml, tried, requested))
+
+    # Exponent 0 is the TDM result, and the SNR clamps at both ends
+    i = np.round(rng.standard_normal(72) * 3000).astype(np.int32)
+    q = np.round(rng.standard_normal(72) * 3000).astype(np.int32)
+    noise = next(noise_word(e, m) for e in range(31, -1, -1) for m in (1024, 64, 4, 1)
+                 if 330 < lib.mrs_bf(cfg, i, q, noise_word(e, m)) & 0x1FF < 479)
+    plain = lib.mrs_bf(cfg, i, q, noise)
+    snr = plain & 0x1FF
+    shifted = [(lib.mrs_bf_ddm(cfg, i, q, noise, e) & 0x1FF) for e in (-16, -1, 0, 1, 6)]
+    want = [min(max(snr + 32 * e, 0), 511) for e in (-16, -1, 0, 1, 6)]
+    check(shifted[0] == 0 and shifted[-1] == 511 and shifted == want and
+          lib.mrs_bf_ddm(cfg, i, q, noise, 0) == plain,
+          "beam SNR %d moves by 32 e_d and clamps: %s" % (snr, shifted))
+
+
+def check_ddm_fields(lib):
+    print("DDM record and summary fields")
+    det = lib.mrs_det_pack(77, 100, 300, 0x1234)
+    bf = lib.mrs_bf_pack(10, 3, -5, 200)
+    dml1 = lib.mrs_dml1_pack(130, -7, 0, 0, 0)
+    cases = ((0, 0, 0, 0), (11, 6, 1, -768), (3, -16, 0, 767), (5, -1, 1, -28))
+    ok = True
+    for rotation, exponent, weak, full in cases:
+        plain = np.zeros(8, np.uint32)
+        words = np.zeros(8, np.uint32)
+        lib.mrs_pcw_record(4, 9, det, bf, dml1, 0, 0x10, 0, plain, 0)
+        info = np.array([rotation, exponent, weak, full], np.int32)
+        lib.mrs_pcw_record_ddm(4, 9, det, bf, dml1, 0, 0x10, 0, words, 0, info)
+        bits = sum(int(w) << (32 * k) for k, w in enumerate(words))
+        ok &= signed((bits >> 160) & 0xFFF, 12) == full
+        ok &= (bits >> 176) & 0xF == rotation
+        ok &= signed((bits >> 184) & 0x1F, 5) == exponent
+        ok &= (bits >> 63) & 1 == weak
+        ok &= bits >> 189 == 0 and (bits >> 172) & 0xF == 0 and (bits >> 180) & 0xF == 0
+        mask = ~((0xFFF << 160) | (0xF << 176) | (0x1F << 184) | (1 << 63))
+        ok &= bits & mask == sum(int(w) << (32 * k) for k, w in enumerate(plain))
+    check(ok, "bits 171:160, 179:176, 188:184 and flag 7 hold the result, the rest as TDM")
+    plain = np.zeros(8, np.uint32)
+    words = np.zeros(8, np.uint32)
+    lib.mrs_pcw_summary(3, 5, 6, 0, 0, 1, 0x81, 0, 0, 1, plain, 1)
+    lib.mrs_pcw_summary_ddm(3, 5, 6, 0, 0, 1, 0x81, 0, 0, 1, words, 1, 1)
+    bits = sum(int(w) << (32 * k) for k, w in enumerate(words))
+    base = sum(int(w) << (32 * k) for k, w in enumerate(plain))
+    check(bits == base | (1 << 121) and (base >> 120) & 1,
+          "summary flag 9 at bit 121 beside flag 8")
+
+
+def check_ddm_registers(lib):
+    print("block model: DDM registers and commit rule")
+    model = BlockModel.__new__(BlockModel)
+    model.lib, model.handle, model.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
+    check(model.read(0x000) == (0x4D520102, 0), "ID 0x4D520102")
+    check([model.read(a) for a in (0x164, 0x168, 0x16C)] == [(0, 0), (1, 0), (0x400, 0)],
+          "MIMO_MODE, N_DDM, DDM_WEAK reset to 0, 1, 0x0400")
+    for addr in (0x164, 0x168, 0x16C):
+        model.write(addr, 0xFFFFFFFF)
+    check([model.read(a)[0] for a in (0x164, 0x168, 0x16C)] == [1, 0xF, 0xFFFF] and
+          model.read(0x170)[1] == 1, "field widths 1, 4 and 16 bits, 0x170 unmapped")
+
+    def commit(n_tx, mode, n_ddm):
+        fresh = BlockModel.__new__(BlockModel)
+        fresh.lib, fresh.refused = lib, 0
+        fresh.handle = ctypes.c_void_p(lib.mrs_model_new())
+        fresh.write(0x100, n_tx)
+        fresh.write(0x164, mode)
+        fresh.write(0x168, n_ddm)
+        error = lib.mrs_model_apb_write(fresh.handle, 0x004, 1, 0xF)
+        armed = fresh.read(0x008)[0] >> 1 & 1
+        return error == 0 and armed == 1
+
+    accepted = [(m, n) for m in range(0, 16) for n in range(0, 16) if commit(m, 1, n)]
+    check(accepted == [(m, n) for m in range(2, 13) for n in range(1, m)],
+          "DDM commit accepted exactly for M 2 to 12 and N_ddm 1 to M - 1 (%d pairs)"
+          % len(accepted))
+    check(all(commit(m, 0, n) for m in (1, 5, 12) for n in (0, 13, 15)) and
+          not commit(13, 0, 1), "TDM commit does not check N_DDM")
+
+
+def check_block_admission(lib):
+    print("block model: a frame start waits for the slot of frame n - 2")
+    cfg, small, large, beats = block_setup()
+    lib.mrs_model_frame_count.argtypes = [ctypes.c_void_p]
+    lib.mrs_model_frame_count.restype = ctypes.c_uint32
+    start = [k for k, (_, user, _) in enumerate(beats) if user >> 15]
+    check(start == [0], "scene frame has one frame start")
+    tau = np.zeros(CFG_WORDS, np.uint32)
+
+    # Stream frames 0 and 1, then the start of frame 2 and the beat behind it
+    model = BlockModel(lib, cfg, small, large)
+    model.stream(beats)
+    for data, user, last in beats:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    for data, user, last in beats[:2]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    frames = lib.mrs_model_frame_count(model.handle)
+    check(frames == 2 and model.register(0x018) == 2 and len(model.entries()) % 2 == 0,
+          "frame 2 not admitted while frame 0 is not done (%d frames)" % frames)
+
+    # Commit while it waits, then release frame 0
+    model.write(0x100 + 4 * CFG["dml_tau1"], 777)
+    model.write(0x004, 1)
+    armed = model.read(0x008)[0] >> 1 & 1
+    lib.mrs_model_frame_done(model.handle, 0)
+    lib.mrs_model_frame_config(model.handle, 2, tau)
+    check(armed == 1 and lib.mrs_model_frame_count(model.handle) == 3 and
+          tau[CFG["dml_tau1"]] == 777 and model.read(0x008)[0] >> 1 & 1 == 0 and
+          model.refused == 0,
+          "frame 2 admitted when frame 0 is done, with the set committed while it waited")
+
+    # The rest of frame 2 gives the records of frame 0 under the new DML_TAU1
+    for data, user, last in beats[2:]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    records, summaries = records_of(model.entries())
+    first = [r for r in records if r[0] & 0xFFFF == 0]
+    third = [r for r in records if r[0] & 0xFFFF == 2]
+    check(len(summaries) == 3 and len(third) == len(first) and
+          all(np.array_equal(a[1:], b[1:]) for a, b in zip(first, third)),
+          "frame 2 completes with %d records like frame 0" % len(third))
+
+    # A frame start that aborts frame n - 1 still waits for frame n - 2
+    model = BlockModel(lib, cfg, small, large)
+    model.stream(beats)
+    for data, user, last in beats[:1000]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    for data, user, last in beats[:1]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    summaries = records_of(model.entries())[1]
+    aborted = len(summaries) == 2 and (int(summaries[1][3]) >> 16) & 1 == 1
+    waiting = lib.mrs_model_frame_count(model.handle) == 2
+    lib.mrs_model_frame_done(model.handle, 1)
+    still = lib.mrs_model_frame_count(model.handle) == 2
+    lib.mrs_model_frame_done(model.handle, 0)
+    check(aborted and waiting and still and lib.mrs_model_frame_count(model.handle) == 3,
+          "frame start aborts frame 1 at once and waits for frame 0, not frame 1")
+
+
+def signed(value, bits):
+    value &= (1 << bits) - 1
+    return value - (1 << bits) if value >> (bits - 1) else value
+
+
+def wrap_full(index, m):
+    return (index + 64 * m) % (128 * m) - 64 * m
+
+
+def ddm_fields(words):
+    """Full Doppler index, rotation, exponent and weak flag of a record"""
+    return (signed(int(words[5]), 12), (int(words[5]) >> 16) & 0xF,
+            signed(int(words[5]) >> 24, 5), int(words[1]) >> 31)
+
+
+def ddm_block_setup(case):
+    spec = dict(mrs_dml_tables.defaults())
+    spec["dml_tau_noise"] = mrs_scene.DDM_TAU_NOISE
+    spec.update(case["configs"][0])
+    fields = mrs_scene.config_words(spec)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
+    for name, value in fields.items():
+        cfg[CFG[name]] = value & 0xFFFFFFFF
+    array = mrs_scene.Array(7)
+    small = mrs_scene.small_tables(array, case["table_sets"][0])
+    large = mrs_scene.large_tables(array, {})
+    words = mrs_scene.frame_samples(array, fields, case["frames"][0],
+                                    np.random.default_rng(case["seed"]))
+    return cfg, small, large, mrs_scene.frame_beats(fields, words)
+
+
+def expected_ddm_records(lib, model, cfg, small, large, records):
+    """Records rebuilt from the detections and the model's Doppler cube, one unit at a time"""
+    m, n_ddm, weak = int(cfg[CFG["n_tx"]]), int(cfg[CFG["n_ddm"]]), int(cfg[CFG["ddm_weak"]])
+    direction = np.array(large[5], np.uint32)
+    pair = np.array(large[6], np.uint32)
+    requests = 0
+    expected = []
+    for seq, record in enumerate(records):
+        r, d = int(record[1]) & 0xFF, (int(record[1]) >> 8) & 0x7F
+        det = lib.mrs_det_pack(r, d, int(record[4]) & 0x1FF, int(record[4]) >> 16)
+        snapshot = model.memory(DC_BASE + (r * 128 + d) * 768, 768).view(np.uint32).copy()
+        demuxed = np.zeros(192, np.uint32)
+        info = np.zeros(4, np.int32)
+        lib.mrs_ddm_demux(m, n_ddm, weak, d, snapshot, demuxed, info)
+        elem_i = np.zeros(72, np.int32)
+        elem_q = np.zeros(72, np.int32)
+        lib.mrs_snap_calibrate(np.array(small[3], np.uint32), np.array(small[4], np.uint32),
+                               demuxed, elem_i, elem_q)
+        noise = int(record[4]) >> 16
+        bf = lib.mrs_bf_ddm(cfg, elem_i, elem_q, noise, int(info[1]))
+        products = np.zeros(512, np.int64)
+        scalars = np.zeros(4, np.int64)
+        dml1 = lib.mrs_dml1_ddm(cfg, direction, elem_i[:64].copy(), elem_q[:64].copy(), noise,
+                                0, requests, products, scalars, int(info[1]))
+        dml2 = 0
+        if (dml1 >> 1) & 1:
+            requests += 1
+            dml2 = lib.mrs_dml2(cfg, pair, products, scalars)
+        words = np.zeros(8, np.uint32)
+        lib.mrs_pcw_record_ddm(0, seq, det, bf, dml1, dml2, 0, 0, words, 0, info)
+        expected.append(words)
+    return expected
+
+
+def check_block_ddm(lib, case):
+    print("block model: a DDM frame against the units and the targets")
+    cfg, small, large, beats = ddm_block_setup(case)
+    m = int(cfg[CFG["n_tx"]])
+    model = BlockModel(lib, cfg, small, large)
+    model.stream(beats)
+    records, summaries = records_of(model.entries())
+    expected = expected_ddm_records(lib, model, cfg, small, large, records)
+    check(model.refused == 0 and len(records) >= 4 and
+          all(np.array_equal(a, b) for a, b in zip(records, expected)),
+          "%d records equal demultiplexer, calibration, beamformer, DML and writer units"
+          % len(records))
+    flags = (int(summaries[0][3]) >> 16) & 0x3FF
+    check(len(summaries) == 1 and flags == 0x200, "summary flags 0x%03X: flag 9 alone" % flags)
+
+    # Every target is found at its full Doppler index
+    found = []
+    for target in case["frames"][0]["targets"]:
+        full = int(round(target["doppler"]))
+        d_s = (full + 64) % 128 - 64
+        hits = [ddm_fields(r) for r in records
+                if int(r[1]) & 0xFF == round(target["range"]) and (int(r[1]) >> 8) & 0x7F
+                == d_s % 128]
+        found.append(bool(hits) and hits[0][:2] == (full, (full - d_s) // 128 % m) and
+                     hits[0][3] == 0)
+    check(all(found), "targets at full Doppler %s found with their rotation, none weak"
+          % [t["doppler"] for t in case["frames"][0]["targets"]])
+
+    # A failed snapshot read gives rotation 0, exponent 0, no weak flag and d_s
+    failed = BlockModel(lib, cfg, small, large)
+    r, d = int(records[0][1]) & 0xFF, (int(records[0][1]) >> 8) & 0x7F
+    address = DC_BASE + (r * 128 + d) * 768
+    lib.mrs_model_error_range(failed.handle, address, address + 768, 1)
+    failed.stream(beats)
+    bad = records_of(failed.entries())[0][0]
+    check((int(bad[1]) >> 24) & 0x82 == 0x02 and ddm_fields(bad) == (signed(d, 7), 0, 0, 0),
+          "read error: flags 0x%02X, fields %s for bin %d" % (int(bad[1]) >> 24, ddm_fields(bad), d))
+
+    # The BFP format finds the same rotations and indices
+    cfg_bfp = cfg.copy()
+    cfg_bfp[CFG_CUBE_FORMAT] = 1
+    bfp = BlockModel(lib, cfg_bfp, small, large)
+    bfp.stream(beats)
+    bfp_records = records_of(bfp.entries())[0]
+    check([ddm_fields(r)[:2] for r in bfp_records] == [ddm_fields(r)[:2] for r in records],
+          "BFP frame: same full indices and rotations")
+
+
+# Error of a Doppler output near half scale against the exact phase step. The
+# window, twiddles and phase rotation are 16-bit, which gives up to about 1.7 LSB.
+SLOT_ERROR = 2.0
+
+
+def ddm_slot_reference(z, window, m, n_loop, d):
+    """Doppler bin d of every slot: windowed DFT over loops with the exact phase step"""
+    d_s = d if d < 64 else d - 128
+    loops = np.arange(n_loop)
+    kernel = window[:n_loop] * np.exp(-2j * np.pi * loops * d / 128)
+    slots = np.array([kernel @ z[p::m][:n_loop] for p in range(m)])
+    steps = np.exp(-2j * np.pi * np.arange(m) * d_s / (128 * m))
+    return slots * steps[:, None]
+
+
+def check_ddm_reference(lib, case, trials):
+    print("DDM chain against the double-precision 128 M-point FFT of every receiver")
+    spec = case["reference"]
+    rng = np.random.default_rng(spec["seed"])
+    array = mrs_scene.Array(7)
+    repeats = max(1, trials // 25)
+    counts = dict(cases=0, rotation=0, index=0, slots=0, channels=0, weak=0, wraps=0, far=0)
+    worst_slot = worst_ratio = 0.0
+    squares = 0.0
+    parts = 0
+    for m in spec["m"]:
+        phase = mrs_scene.phase_words(m)
+        for n_ddm in sorted({1, m - 1}):
+            for n_loop in spec["n_loop"]:
+                window_words = np.array(mrs_scene.window_words("hann", 128, n_loop), np.uint32)
+                window = window_words / 65536.0
+                for grid in (0.0, float(spec["off_grid"])):
+                    for _ in range(repeats):
+                        # Draw a target anywhere in the 128 M bins
+                        q_true = int(rng.integers(m))
+                        d_true = int(rng.integers(-60, 60))
+                        full = wrap_full(d_true + 128 * q_true, m)
+                        target = {"doppler": full + float(rng.uniform(-grid, grid)),
+                                  "az": float(rng.uniform(20, 235)), "amp": spec["amp"],
+                                  "phase": float(rng.uniform(0, 2 * np.pi))}
+                        chirps = mrs_scene.ddm_chirps(array, m, n_ddm, n_loop, [target])
+                        words = mrs_scene.pack_words(chirps)
+                        z = unpack(words.ravel()).reshape(words.shape)
+                        d = d_true % 128
+
+                        # Halve the first stages so that the peak lands near half scale
+                        slots_ref = ddm_slot_reference(z, window, m, n_loop, d)
+                        peak = np.max(np.abs(np.concatenate([slots_ref.real, slots_ref.imag])))
+                        halved = min(max(int(np.ceil(np.log2(peak / 16384))), 0), 7)
+                        slots_ref /= 2 ** halved
+                        cfg = config(n_tx=m, n_loop=n_loop, doppler_shift=(1 << halved) - 1)
+
+                        # Run every slot column through the Doppler model
+                        snapshot = np.zeros(192, np.uint32)
+                        clamps = 0
+                        for p in range(m):
+                            for x in range(16):
+                                column = np.zeros(128, np.uint32)
+                                column[:n_loop] = words[p::m, x][:n_loop]
+                                out = np.zeros(128, np.uint32)
+                                clamps += lib.mrs_doppler_fft(cfg, window_words, phase[p], column,
+                                                              out)
+                                snapshot[16 * p + x] = out[d]
+                        slot_error = unpack(snapshot[:16 * m]).reshape(m, 16) - slots_ref
+                        slot_error = max(np.max(np.abs(slot_error.real)),
+                                         np.max(np.abs(slot_error.imag)))
+                        worst_slot = max(worst_slot, slot_error)
+                        counts["slots"] += slot_error <= SLOT_ERROR and clamps == 0
+
+                        # Demultiplex, and take the long FFT of every receiver
+                        demuxed = np.zeros(192, np.uint32)
+                        info = np.zeros(4, np.int32)
+                        lib.mrs_ddm_demux(m, n_ddm, 0x400, d, snapshot, demuxed, info)
+                        q0, e, weak, index = (int(v) for v in info)
+                        weights = np.repeat(window[:n_loop], m)[:, None]
+                        spectrum = np.fft.fft(weights * z, 128 * m, axis=0) / 2 ** halved
+                        bins = (d_true + 128 * np.arange(m)) % (128 * m)
+                        power = np.sum(np.abs(spectrum[bins]) ** 2, axis=1)
+                        empty = [sum(power[(c + t) % m] for t in range(n_ddm, m))
+                                 for c in range(m)]
+                        counts["cases"] += 1
+                        counts["rotation"] += q0 == q_true == int(np.argmin(empty))
+                        counts["index"] += index == full
+                        counts["weak"] += weak == 0
+                        counts["wraps"] += q_true + n_ddm > m
+                        counts["far"] += abs(full) >= 64
+
+                        # Compare the channels within the rounding of the chain
+                        got = unpack(demuxed).reshape(12, 16)
+                        want = np.array([spectrum[(d_true + 128 * (q0 + t)) % (128 * m)]
+                                         for t in range(n_ddm)]) * 2.0 ** -e
+                        bound = 0.5 * np.sqrt(2) + 2.0 ** -e * (
+                            m * SLOT_ERROR * np.sqrt(2) +
+                            np.sum(np.abs(slots_ref), axis=0) * 0.5 * np.sqrt(2) / 65536)
+                        error = np.abs(got[:n_ddm] - want)
+                        worst_ratio = max(worst_ratio, float(np.max(error / bound)))
+                        squares += float(np.sum(error ** 2))
+                        parts += error.size
+                        counts["channels"] += bool(np.all(error <= bound)) and \
+                            not got[n_ddm:].any()
+    total = counts["cases"]
+    print("  %d snapshots at M %s, N_ddm 1 and M - 1, N_l %s, on and off the grid; "
+          "%d with copies past sub-band M - 1, %d beyond the folded range"
+          % (total, spec["m"], spec["n_loop"], counts["wraps"], counts["far"]))
+    check(counts["wraps"] > 0 and counts["far"] > total // 2, "copies wrap in %d snapshots"
+          % counts["wraps"])
+    check(counts["slots"] == total, "slot outputs unclamped and within %.1f LSB a part of the "
+          "exact-phase DFT over loops (worst %.2f LSB)" % (SLOT_ERROR, worst_slot))
+    check(counts["rotation"] == total, "rotation equals the true sub-band and the long FFT's "
+          "least empty-band power (%d of %d)" % (counts["rotation"], total))
+    check(counts["index"] == total, "full Doppler index equals the target's bin in 128 M "
+          "(%d of %d)" % (counts["index"], total))
+    check(counts["weak"] == total, "no noiseless rotation is weak (%d of %d)"
+          % (counts["weak"], total))
+    check(counts["channels"] == total,
+          "channels within 0.71 + 2^-e (2.83 M + 0.71 |Y| / 65536) LSB of the long FFT, "
+          "the rest zero (%d of %d, worst %.2f of the bound, RMS error %.2f LSB)"
+          % (counts["channels"], total, worst_ratio, np.sqrt(squares / max(parts, 1))))
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("library", help="shared library of the model")
     parser.add_argument("--trials", type=int, default=200)
+    parser.add_argument("--only", choices=["ddm", "admission"], help="run one group of checks")
     args = parser.parse_args()
     lib = load(args.library)
+    if args.only == "ddm":
+        load_block(lib)
+        check_ddm_demux(lib, np.random.default_rng(37), args.trials)
+        check_ddm_exponent_rules(lib, np.random.default_rng(41))
+        check_ddm_fields(lib)
+        check_ddm_registers(lib)
+        with open(DDM_CASE) as handle:
+            case = json.load(handle)
+        check_block_ddm(lib, case)
+        check_ddm_reference(lib, case, args.trials)
+    if args.only == "admission":
+        load_block(lib)
+        check_block_admission(lib)
+    if args.only:
+        passed = checks - len(failures)
+        print("%d passed, %d failed" % (passed, len(failures)))
+        return 1 if failures else 0
     rng = np.random.default_rng(11)
     check_range_fft(lib, rng)
     check_doppler_fft(lib, rng)
@@ -885,6 +1561,15 @@ def main():
     check_bfp(lib, np.random.default_rng(23))
     load_block(lib)
     check_block_bfp(lib)
+    check_ddm_demux(lib, np.random.default_rng(37), args.trials)
+    check_ddm_exponent_rules(lib, np.random.default_rng(41))
+    check_ddm_fields(lib)
+    check_ddm_registers(lib)
+    with open(DDM_CASE) as handle:
+        case = json.load(handle)
+    check_block_ddm(lib, case)
+    check_ddm_reference(lib, case, args.trials)
+    check_block_admission(lib)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0
