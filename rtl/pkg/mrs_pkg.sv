@@ -268,7 +268,7 @@ package mrs_pkg;
     logic [DET_CNT_W-1:0] drops;
   } mrs_det_msg_t;
 
-  // Demultiplexer result of one DDM detection; zero for TDM and for a failed snapshot
+  // Demultiplexer result of one DDM detection; zero in TDM, and only doppler_full set for a failed snapshot
   typedef struct packed {
     logic                             weak_rotation;
     logic [TX_W-1:0]                  rotation;
