@@ -1,7 +1,7 @@
 # Motueka-RSP
 
 Motueka-RSP is a 4D imaging-radar processing block. It takes the raw chirps of a
-cascaded 12-transmit, 16-receive TDM-MIMO front end on an AXI4-Stream port,
+cascaded 12-transmit, 16-receive TDM-MIMO or DDM-MIMO front end on an AXI4-Stream port,
 builds a range cube and a Doppler cube in external memory, detects targets with
 CFAR and writes a point cloud into a descriptor ring. Every detection gets a
 deterministic maximum-likelihood (DML) azimuth estimate for one or two targets
@@ -56,6 +56,16 @@ in SystemVerilog for a 600 MHz target on ASAP7.
   handled as a read error and counted, and frames of both formats can be in
   flight together. The 16-bit format stays the default and is bit-exact with
   release 1.0.
+- Doppler-division MIMO (DDM), chosen per frame by `MIMO_MODE`: every
+  transmitter is on in every chirp with its own phase code, and the frame is
+  stored and detected as a TDM frame of M sub-bands. Snapshot fetch
+  demultiplexes each detection with 16 complex multiply-accumulate lanes, picks
+  the rotation of the transmitters from the power of the empty sub-bands, scales
+  the channels by a per-detection exponent that the beamformer SNR and the DML1
+  residual test take into account, and the record carries the full Doppler
+  index in 128 M bins, the rotation, the exponent and a weak-rotation flag.
+  Frames of both modes and both cube formats can be in flight together, and TDM
+  frames are bit-exact with release 1.1.
 
 The specification is in `doc/interface.rst` (ports, registers, memory and ring
 layouts) and `doc/datapath.rst` (the arithmetic of every unit). The register
