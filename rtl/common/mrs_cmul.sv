@@ -3,6 +3,7 @@
 module mrs_cmul #(
   parameter int unsigned A_W = 16,
   parameter int unsigned B_W = 16,
+  parameter int unsigned B_LOW_W = 0,
   localparam int unsigned P_W = A_W + B_W + 1
 ) (
   input  logic                  clk,
@@ -15,16 +16,14 @@ module mrs_cmul #(
   output logic signed [P_W-1:0] p_im
 );
 
-  // Three stages: operand registers, partial products, sums. The caller keeps
-  // its own valid pipeline of the same depth.
-  logic signed [A_W-1:0]       a_re_q;
-  logic signed [A_W-1:0]       a_im_q;
-  logic signed [B_W-1:0]       b_re_q;
-  logic signed [B_W-1:0]       b_im_q;
-  logic signed [A_W+B_W-1:0]   rr_q;
-  logic signed [A_W+B_W-1:0]   ii_q;
-  logic signed [A_W+B_W-1:0]   ri_q;
-  logic signed [A_W+B_W-1:0]   ir_q;
+  // Three stages: operand registers, partial products, sums. A nonzero B_LOW_W
+  // multiplies the low B_LOW_W bits of b apart from the rest and adds a fourth
+  // stage that joins the two parts. The caller keeps its own valid pipeline of
+  // the same depth.
+  logic signed [A_W-1:0] a_re_q;
+  logic signed [A_W-1:0] a_im_q;
+  logic signed [B_W-1:0] b_re_q;
+  logic signed [B_W-1:0] b_im_q;
 
   // Register operands
   always_ff @(posedge clk) begin
@@ -36,21 +35,89 @@ module mrs_cmul #(
     end
   end
 
-  // Form partial products
-  always_ff @(posedge clk) begin
-    if (en) begin
-      rr_q <= a_re_q * b_re_q;
-      ii_q <= a_im_q * b_im_q;
-      ri_q <= a_re_q * b_im_q;
-      ir_q <= a_im_q * b_re_q;
-    end
-  end
+  if (B_LOW_W == 0) begin : g_whole
+    logic signed [A_W+B_W-1:0] rr_q;
+    logic signed [A_W+B_W-1:0] ii_q;
+    logic signed [A_W+B_W-1:0] ri_q;
+    logic signed [A_W+B_W-1:0] ir_q;
 
-  // Sum partial products
-  always_ff @(posedge clk) begin
-    if (en) begin
-      p_re <= P_W'(rr_q) - P_W'(ii_q);
-      p_im <= P_W'(ri_q) + P_W'(ir_q);
+    // Form partial products
+    always_ff @(posedge clk) begin
+      if (en) begin
+        rr_q <= a_re_q * b_re_q;
+        ii_q <= a_im_q * b_im_q;
+        ri_q <= a_re_q * b_im_q;
+        ir_q <= a_im_q * b_re_q;
+      end
+    end
+
+    // Sum partial products
+    always_ff @(posedge clk) begin
+      if (en) begin
+        p_re <= P_W'(rr_q) - P_W'(ii_q);
+        p_im <= P_W'(ri_q) + P_W'(ir_q);
+      end
+    end
+  end else begin : g_split
+    localparam int unsigned B_HIGH_W = B_W - B_LOW_W;
+    localparam int unsigned HIGH_W = A_W + B_HIGH_W;
+    localparam int unsigned LOW_W = A_W + B_LOW_W + 1;
+    localparam int unsigned HIGH_SUM_W = HIGH_W + 1;
+    localparam int unsigned LOW_SUM_W = LOW_W + 1;
+
+    logic signed [  B_HIGH_W-1:0] b_re_high;
+    logic signed [  B_HIGH_W-1:0] b_im_high;
+    logic signed [     B_LOW_W:0] b_re_low;
+    logic signed [     B_LOW_W:0] b_im_low;
+    logic signed [    HIGH_W-1:0] rr_high_q;
+    logic signed [    HIGH_W-1:0] ii_high_q;
+    logic signed [    HIGH_W-1:0] ri_high_q;
+    logic signed [    HIGH_W-1:0] ir_high_q;
+    logic signed [     LOW_W-1:0] rr_low_q;
+    logic signed [     LOW_W-1:0] ii_low_q;
+    logic signed [     LOW_W-1:0] ri_low_q;
+    logic signed [     LOW_W-1:0] ir_low_q;
+    logic signed [HIGH_SUM_W-1:0] re_high_q;
+    logic signed [HIGH_SUM_W-1:0] im_high_q;
+    logic signed [ LOW_SUM_W-1:0] re_low_q;
+    logic signed [ LOW_SUM_W-1:0] im_low_q;
+
+    // Split b; the low part is taken as unsigned
+    assign b_re_high = b_re_q[B_W-1:B_LOW_W];
+    assign b_im_high = b_im_q[B_W-1:B_LOW_W];
+    assign b_re_low  = {1'b0, b_re_q[B_LOW_W-1:0]};
+    assign b_im_low  = {1'b0, b_im_q[B_LOW_W-1:0]};
+
+    // Form partial products of each part
+    always_ff @(posedge clk) begin
+      if (en) begin
+        rr_high_q <= a_re_q * b_re_high;
+        ii_high_q <= a_im_q * b_im_high;
+        ri_high_q <= a_re_q * b_im_high;
+        ir_high_q <= a_im_q * b_re_high;
+        rr_low_q  <= a_re_q * b_re_low;
+        ii_low_q  <= a_im_q * b_im_low;
+        ri_low_q  <= a_re_q * b_im_low;
+        ir_low_q  <= a_im_q * b_re_low;
+      end
+    end
+
+    // Sum partial products of each part
+    always_ff @(posedge clk) begin
+      if (en) begin
+        re_high_q <= HIGH_SUM_W'(rr_high_q) - HIGH_SUM_W'(ii_high_q);
+        im_high_q <= HIGH_SUM_W'(ri_high_q) + HIGH_SUM_W'(ir_high_q);
+        re_low_q  <= LOW_SUM_W'(rr_low_q) - LOW_SUM_W'(ii_low_q);
+        im_low_q  <= LOW_SUM_W'(ri_low_q) + LOW_SUM_W'(ir_low_q);
+      end
+    end
+
+    // Join the parts
+    always_ff @(posedge clk) begin
+      if (en) begin
+        p_re <= (P_W'(re_high_q) <<< B_LOW_W) + P_W'(re_low_q);
+        p_im <= (P_W'(im_high_q) <<< B_LOW_W) + P_W'(im_low_q);
+      end
     end
   end
 

@@ -29,7 +29,7 @@ module mrs_range_fft_core
   localparam int unsigned FRAC_BITS = 4;
   localparam int unsigned STAGES = 8;
   localparam int unsigned WINDOW_LAT = 3;
-  localparam int unsigned TWIDDLE_LAT = 5;
+  localparam int unsigned TWIDDLE_LAT = 6;
   localparam int unsigned WIDE_W = DATA_W + 1;
   localparam int unsigned ROUND_W = WIDE_W - FRAC_BITS;
   localparam logic [7:0] POS_RESET = IN_CNT_RESET[7:0];

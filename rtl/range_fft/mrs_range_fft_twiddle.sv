@@ -16,10 +16,12 @@ module mrs_range_fft_twiddle #(
   output logic                     out_flag
 );
 
-  // The data word is split at bit 12 so that each partial multiplier is no wider
-  // than 13 x 16 bits; a full-width product would not close at the target clock.
+  // The data word is split at bit 12 and the twiddle factor at bit 8, so that
+  // each partial multiplier is no wider than 13 x 9 bits. A 13 x 16 bit product
+  // in one stage met the clock by only a few picoseconds.
   localparam int unsigned TW_W = 16;
   localparam int unsigned TW_FRAC = 14;
+  localparam int unsigned TW_LOW_W = 8;
   localparam int unsigned LOW_W = 12;
   localparam int unsigned HIGH_W = DATA_W - LOW_W;
   localparam int unsigned HIGH_P_W = HIGH_W + TW_W + 1;
@@ -27,7 +29,7 @@ module mrs_range_fft_twiddle #(
   localparam int unsigned JOIN_W = HIGH_P_W + 2;
   localparam int unsigned REST_BITS = TW_FRAC - LOW_W;
   localparam int unsigned ROUND_W = JOIN_W - REST_BITS;
-  localparam int unsigned CMUL_LAT = 3;
+  localparam int unsigned CMUL_LAT = 4;
   localparam int unsigned LATENCY = CMUL_LAT + 2;
   localparam int unsigned BLOCK_LOG = 8 - 2 * PAIR;
   localparam int unsigned QUARTER_LOG = BLOCK_LOG - 2;
@@ -84,8 +86,9 @@ module mrs_range_fft_twiddle #(
 
   // Partial products of the upper and lower data bits
   mrs_cmul #(
-    .A_W(HIGH_W),
-    .B_W(TW_W)
+    .A_W    (HIGH_W),
+    .B_W    (TW_W),
+    .B_LOW_W(TW_LOW_W)
   ) u_cmul_high (
     .clk (clk),
     .en  (en),
@@ -98,8 +101,9 @@ module mrs_range_fft_twiddle #(
   );
 
   mrs_cmul #(
-    .A_W(LOW_W + 1),
-    .B_W(TW_W)
+    .A_W    (LOW_W + 1),
+    .B_W    (TW_W),
+    .B_LOW_W(TW_LOW_W)
   ) u_cmul_low (
     .clk (clk),
     .en  (en),
