@@ -20,7 +20,9 @@ bind mrs_ctrl_seq mrs_ctrl_seq_chk u_seq_chk (
   .slot         ({angle_stage.slot, detect_stage.slot, doppler_stage.slot}),
   .aborted      ({angle_stage.aborted, detect_stage.aborted, doppler_stage.aborted}),
   .rc_owner     (rc_owner_q),
-  .dc_owner     (dc_owner_q)
+  .dc_owner     (dc_owner_q),
+  .pending      (pending),
+  .ctx          (ctx_q)
 );
 
 bind mrs_ctrl mrs_ctrl_regs_chk u_regs_chk (

@@ -81,9 +81,12 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_DC_BASE1_LO = reg_word('h158);
   localparam mrs_reg_addr_t REG_DC_BASE1_HI = reg_word('h15C);
   localparam mrs_reg_addr_t REG_CUBE_FORMAT = reg_word('h160);
+  localparam mrs_reg_addr_t REG_MIMO_MODE = reg_word('h164);
+  localparam mrs_reg_addr_t REG_N_DDM = reg_word('h168);
+  localparam mrs_reg_addr_t REG_DDM_WEAK = reg_word('h16C);
 
   // Fixed values
-  localparam logic [31:0] BLOCK_ID = 32'h4D52_0101;
+  localparam logic [31:0] BLOCK_ID = 32'h4D52_0102;
 
   // CTRL fields
   localparam int unsigned CTRL_COMMIT = 0;
@@ -91,6 +94,9 @@ package mrs_ctrl_pkg;
 
   // CUBE_FORMAT fields
   localparam int unsigned CUBE_FORMAT_BFP = 0;
+
+  // MIMO_MODE fields
+  localparam int unsigned MIMO_MODE_DDM = 0;
 
   // STATUS fields
   localparam int unsigned ST_CONFIGURED = 0;
@@ -126,6 +132,7 @@ package mrs_ctrl_pkg;
   localparam int unsigned N_LOOP_MIN = 1;
   localparam int unsigned N_SAMP_MIN = 2;
   localparam int unsigned N_RANGE_MIN = 2;
+  localparam int unsigned N_DDM_MIN = 1;
 
   // Reset values of the pending set
   localparam logic [31:0] CFAR_CTRL_RESET = 32'h1208_4110;
@@ -136,5 +143,7 @@ package mrs_ctrl_pkg;
   localparam logic [15:0] DML_TAU_NOISE_RESET = 16'd342;
   localparam logic [15:0] DML_TAU2_RESET = 16'd16384;
   localparam logic [12:0] DML_REQ_CAP_RESET = 13'd2048;
+  localparam logic [3:0] N_DDM_RESET = 4'd1;
+  localparam logic [DDM_WEAK_W-1:0] DDM_WEAK_RESET = 16'h0400;
 
 endpackage

@@ -72,6 +72,9 @@ module mrs_ctrl_regs
     value.intf_enable        = 1'b0;
     value.intf_threshold     = 32'hFFFF_FFFF;
     value.intf_taper         = 4'd0;
+    value.ddm                = 1'b0;
+    value.n_ddm              = N_DDM_RESET;
+    value.ddm_weak           = DDM_WEAK_RESET;
     return value;
   endfunction
 
@@ -124,6 +127,7 @@ module mrs_ctrl_regs
   logic                                       is_ring_setup;
   logic                                       commit;
   logic                                       geometry_ok;
+  logic                                       ddm_ok;
   logic                                       ring_size_ok;
   logic                                       table_large;
   logic                                       table_refused;
@@ -227,6 +231,9 @@ module mrs_ctrl_regs
       REG_DC_BASE1_LO:    read_view[31:BASE_LSB] = pending_q.dc_base1[31:BASE_LSB];
       REG_DC_BASE1_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base1[AXI_ADDR_W-1:32];
       REG_CUBE_FORMAT:    read_view[CUBE_FORMAT_BFP] = pending_q.cube_bfp;
+      REG_MIMO_MODE:      read_view[MIMO_MODE_DDM] = pending_q.ddm;
+      REG_N_DDM:          read_view[3:0] = pending_q.n_ddm;
+      REG_DDM_WEAK:       read_view[DDM_WEAK_W-1:0] = pending_q.ddm_weak;
       default: begin
         if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_RUN)) begin
           read_view = counter_view;
@@ -242,7 +249,7 @@ module mrs_ctrl_regs
   assign merged = (read_view & ~byte_mask) | (apb.pwdata & byte_mask);
 
   // Write checks
-  assign in_pending = (addr >= REG_N_TX) && (addr <= REG_CUBE_FORMAT);
+  assign in_pending = (addr >= REG_N_TX) && (addr <= REG_DDM_WEAK);
   assign is_ring_setup = (addr == REG_RING_BASE_LO) || (addr == REG_RING_BASE_HI) ||
                          (addr == REG_RING_SIZE);
   assign commit = (addr == REG_CTRL) && merged[CTRL_COMMIT];
@@ -256,6 +263,11 @@ module mrs_ctrl_regs
                        (pending_q.n_samp <= 9'(N_SAMP_MAX)) &&
                        !pending_q.n_range[0] && (pending_q.n_range >= 9'(N_RANGE_MIN)) &&
                        (pending_q.n_range <= 9'(N_RANGE_MAX));
+
+  // A DDM frame needs two sub-bands or more and at least one empty sub-band
+  assign ddm_ok = !pending_q.ddm ||
+                  ((pending_q.n_tx >= 4'(DDM_M_MIN)) && (pending_q.n_ddm >= 4'(N_DDM_MIN)) &&
+                   (pending_q.n_ddm < pending_q.n_tx));
 
   // Table writes are judged on the in-use and busy state before this cycle
   assign table_large = (tbl_id_q == TBL_DIRECTION) || (tbl_id_q == TBL_PAIR);
@@ -274,7 +286,7 @@ module mrs_ctrl_regs
       if (in_pending && armed_q) begin
         refused = 1'b1;
       end
-      if (commit && !armed_q && !geometry_ok) begin
+      if (commit && !armed_q && !(geometry_ok && ddm_ok)) begin
         refused = 1'b1;
       end
       if (is_ring_setup && configured_q) begin
@@ -396,6 +408,9 @@ module mrs_ctrl_regs
         REG_DC_BASE1_LO:    pending_q.dc_base1[31:BASE_LSB] <= merged[31:BASE_LSB];
         REG_DC_BASE1_HI:    pending_q.dc_base1[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
         REG_CUBE_FORMAT:    pending_q.cube_bfp <= merged[CUBE_FORMAT_BFP];
+        REG_MIMO_MODE:      pending_q.ddm <= merged[MIMO_MODE_DDM];
+        REG_N_DDM:          pending_q.n_ddm <= merged[3:0];
+        REG_DDM_WEAK:       pending_q.ddm_weak <= merged[DDM_WEAK_W-1:0];
         default:            ;
       endcase
     end

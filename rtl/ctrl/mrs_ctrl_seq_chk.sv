@@ -22,7 +22,9 @@ module mrs_ctrl_seq_chk
   input logic       [        2:0]              slot,
   input logic       [        2:0]              aborted,
   input mrs_owner_e                            rc_owner     [2],
-  input mrs_owner_e                            dc_owner     [2]
+  input mrs_owner_e                            dc_owner     [2],
+  input mrs_cfg_t                              pending,
+  input mrs_cfg_t                              ctx          [2]
 );
 
   localparam int unsigned ANGLE = 2;
@@ -38,6 +40,37 @@ module mrs_ctrl_seq_chk
   assert property (@(posedge clk) disable iff (!rst_n) grant |-> grant_slot == grant_frame[0]);
   a_armed_configured :
   assert property (@(posedge clk) disable iff (!rst_n) armed |-> configured);
+
+  // An admission takes the armed set, or else the set of the frame before
+  logic     admitted_q;
+  logic     admitted_slot_q;
+  mrs_cfg_t admitted_set_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      admitted_q <= 1'b0;
+    end else begin
+      admitted_q <= grant;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    admitted_slot_q <= grant_slot;
+    admitted_set_q  <= armed ? pending : (grant_slot ? ctx[0] : ctx[1]);
+  end
+
+  a_admit_set :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    admitted_q |-> (admitted_slot_q ? ctx[1] : ctx[0]) == admitted_set_q);
+
+  // A DDM frame in flight has the geometry that its commit was checked for
+  for (genvar s = 0; s < 2; s++) begin : g_ddm
+    a_ddm_geometry :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight[s] && ctx[s].ddm |-> (ctx[s].n_tx >= 4'(DDM_M_MIN)) &&
+                                     (ctx[s].n_tx <= 4'(N_TX_MAX)) && (ctx[s].n_ddm != '0) &&
+                                     (ctx[s].n_ddm < ctx[s].n_tx));
+  end
 
   // Acquisition ends once per admitted frame
   a_acq_done_once :

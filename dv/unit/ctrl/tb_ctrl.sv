@@ -393,6 +393,9 @@ module tb_ctrl;
     step_interrupts();
     step_cube_format();
     step_format_errors();
+    step_ddm_registers();
+    step_ddm_commit_check();
+    step_ddm_waiting_frame();
     step_reset_traffic();
 
     $display(

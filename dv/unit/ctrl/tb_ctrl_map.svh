@@ -47,12 +47,15 @@ localparam logic [15:0] A_DC_BASE0_HI = 16'h154;
 localparam logic [15:0] A_DC_BASE1_LO = 16'h158;
 localparam logic [15:0] A_DC_BASE1_HI = 16'h15C;
 localparam logic [15:0] A_CUBE_FORMAT = 16'h160;
-localparam logic [15:0] A_LAST = A_CUBE_FORMAT;
+localparam logic [15:0] A_MIMO_MODE = 16'h164;
+localparam logic [15:0] A_N_DDM = 16'h168;
+localparam logic [15:0] A_DDM_WEAK = 16'h16C;
+localparam logic [15:0] A_LAST = A_DDM_WEAK;
 
-localparam int unsigned N_WORDS = 'h59;
+localparam int unsigned N_WORDS = 'h5C;
 
 // ID value and error status bits
-localparam logic [31:0] ID_EXP = 32'h4D52_0101;
+localparam logic [31:0] ID_EXP = 32'h4D52_0102;
 localparam int ERR_BITS = 10;
 localparam logic [31:0] ERR_ALL = 32'h3FF;
 localparam int E_FORMAT = 9;
@@ -194,6 +197,15 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
           A_INTF_THRESHOLD: info.reset = 32'hFFFF_FFFF;
           A_RC_BASE0_LO, A_RC_BASE1_LO, A_DC_BASE0_LO, A_DC_BASE1_LO: info.mask = 32'hFFFF_F000;
           A_CUBE_FORMAT: info.mask = 32'h1;
+          A_MIMO_MODE: info.mask = 32'h1;
+          A_N_DDM: begin
+            info.mask  = 32'hF;
+            info.reset = 32'd1;
+          end
+          A_DDM_WEAK: begin
+            info.mask  = 32'hFFFF;
+            info.reset = 32'h0400;
+          end
           default: info.mask = 32'hFF;
         endcase
       end else begin

@@ -131,16 +131,23 @@
     c.dc_base0 = {reg_value(A_DC_BASE0_HI) [7:0], reg_value(A_DC_BASE0_LO) [31:12]};
     c.dc_base1 = {reg_value(A_DC_BASE1_HI) [7:0], reg_value(A_DC_BASE1_LO) [31:12]};
     c.cube_bfp = reg_value(A_CUBE_FORMAT) [0];
+    c.ddm = reg_value(A_MIMO_MODE) [0];
+    c.n_ddm = reg_value(A_N_DDM) [3:0];
+    c.ddm_weak = reg_value(A_DDM_WEAK) [15:0];
     return c;
   endfunction
 
+  // Geometry limits, and in DDM 2 to 12 sub-bands with 1 to M - 1 transmitters
   function automatic bit geometry_ok();
     int ntx = reg_value(A_N_TX);
     int nl = reg_value(A_N_LOOP);
     int ns = reg_value(A_N_SAMP);
     int nr = reg_value(A_N_RANGE);
+    bit ddm = reg_value(A_MIMO_MODE) [0];
+    int nddm = reg_value(A_N_DDM);
+    bit ddm_ok = !ddm || (ntx >= 2 && ntx <= 12 && nddm >= 1 && nddm <= ntx - 1);
     return (ntx >= 1 && ntx <= 12) && (nl >= 1 && nl <= 128) &&
-           (ns % 2 == 0 && ns >= 2 && ns <= 256) && (nr % 2 == 0 && nr >= 2 && nr <= 256);
+           (ns % 2 == 0 && ns >= 2 && ns <= 256) && (nr % 2 == 0 && nr >= 2 && nr <= 256) && ddm_ok;
   endfunction
 
   // A frame is in flight from the cycle after its admission until its angle stage is done

@@ -166,7 +166,7 @@
       16'h07C,
       16'h0B4,
       16'h0FC,
-      16'h164,
+      16'h170,
       16'h200,
       16'h1000,
       16'hFFFC
@@ -763,6 +763,182 @@
       fail("admission did not clear the format error of the frame status");
     apb_write(A_IRQ_STATUS, 32'h1F, 4'hF, 0);
     apb_write(A_ERR_STATUS, ERR_ALL, 4'hF, 0);
+  endtask
+
+  // Expect the DDM fields of one frame's context
+  task automatic expect_ddm_context(input int n, input bit ddm, input int ntx, input int nddm,
+                                    input logic [15:0] weak_factor);
+    if (f_ctx[n].ddm !== ddm || f_ctx[n].n_tx !== 4'(ntx) || f_ctx[n].n_ddm !== 4'(nddm) ||
+        f_ctx[n].ddm_weak !== weak_factor) begin
+      fail($sformatf(
+           "frame %0d context DDM %0b N_TX %0d N_DDM %0d DDM_WEAK 0x%04h, expected %0b %0d %0d 0x%04h",
+           n,
+           f_ctx[n].ddm,
+           f_ctx[n].n_tx,
+           f_ctx[n].n_ddm,
+           f_ctx[n].ddm_weak,
+           ddm,
+           ntx,
+           nddm,
+           weak_factor
+           ));
+    end
+  endtask
+
+  task automatic expect_armed(input bit armed, input string what);
+    logic [31:0] rdata;
+    apb_read(A_STATUS, rdata, 0);
+    if (rdata[1] !== armed) fail($sformatf("STATUS.ARMED %0b %s", rdata[1], what));
+  endtask
+
+  // MIMO_MODE, N_DDM and DDM_WEAK: fields, strobes and the armed rule
+  task automatic step_ddm_registers();
+    $display("-- DDM registers: fields and byte strobes");
+    disarm();
+    wait_idle(5000);
+    apb_write(A_MIMO_MODE, 32'h0, 4'hF, 0);
+    apb_write(A_MIMO_MODE, 32'hFFFF_FFFF, 4'hE, 0);
+    apb_expect(A_MIMO_MODE, 32'h0);
+    apb_write(A_MIMO_MODE, 32'hFFFF_FFFF, 4'h1, 0);
+    apb_expect(A_MIMO_MODE, 32'h1);
+    apb_write(A_MIMO_MODE, 32'h0000_0002, 4'hF, 0);
+    apb_expect(A_MIMO_MODE, 32'h0);
+
+    apb_write(A_N_DDM, 32'h3, 4'hF, 0);
+    apb_write(A_N_DDM, 32'hFFFF_FFF5, 4'hE, 0);
+    apb_expect(A_N_DDM, 32'h3);
+    apb_write(A_N_DDM, 32'hFFFF_FFF5, 4'h1, 0);
+    apb_expect(A_N_DDM, 32'h5);
+    apb_write(A_N_DDM, 32'h0000_00F0, 4'hF, 0);
+    apb_expect(A_N_DDM, 32'h0);
+
+    apb_write(A_DDM_WEAK, 32'h0400, 4'hF, 0);
+    apb_write(A_DDM_WEAK, 32'hFFFF_ABCD, 4'h1, 0);
+    apb_expect(A_DDM_WEAK, 32'h04CD);
+    apb_write(A_DDM_WEAK, 32'h1234_5678, 4'h2, 0);
+    apb_expect(A_DDM_WEAK, 32'h56CD);
+    apb_write(A_DDM_WEAK, 32'hFFFF_FFFF, 4'hC, 0);
+    apb_expect(A_DDM_WEAK, 32'h56CD);
+    apb_write(A_DDM_WEAK, 32'hFFFF_FFFF, 4'hF, 0);
+    apb_expect(A_DDM_WEAK, 32'hFFFF);
+
+    $display("-- DDM registers refused while armed");
+    write_geometry(6, 4, 8, 8);
+    apb_write(A_MIMO_MODE, 32'h1, 4'hF, 0);
+    apb_write(A_N_DDM, 32'h2, 4'hF, 0);
+    apb_write(A_DDM_WEAK, 32'h0180, 4'hF, 0);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    expect_armed(1, "after a DDM commit");
+    apb_write(A_MIMO_MODE, 32'h0, 4'hF, 1);
+    apb_write(A_N_DDM, 32'h4, 4'hF, 1);
+    apb_write(A_DDM_WEAK, 32'h0200, 4'h1, 1);
+    apb_write(A_DDM_WEAK, 32'h0, 4'h0, 1);
+    apb_expect(A_MIMO_MODE, 32'h1);
+    apb_expect(A_N_DDM, 32'h2);
+    apb_expect(A_DDM_WEAK, 32'h0180);
+    run_frames(1, 0);
+    expect_armed(0, "after the admission");
+    expect_ddm_context(m_frames - 1, 1, 6, 2, 16'h0180);
+    apb_write(A_N_DDM, 32'h4, 4'hF, 0);
+    apb_expect(A_N_DDM, 32'h4);
+    wait_idle(5000);
+  endtask
+
+  // Every N_TX and N_DDM in both modes, each accepted set taken by one frame
+  task automatic step_ddm_commit_check();
+    int accepted = 0;
+    int refused = 0;
+    $display("-- commit check of every N_TX and N_DDM in TDM and DDM");
+    write_geometry(4, 4, 8, 8);
+    for (int ddm = 0; ddm < 2; ddm++) begin
+      apb_write(A_MIMO_MODE, 32'(ddm), 4'hF, 0);
+      for (int ntx = 0; ntx < 16; ntx++) begin
+        apb_write(A_N_TX, 32'(ntx), 4'hF, 0);
+        for (int nddm = 0; nddm < 16; nddm++) begin
+          logic [15:0] weak_factor = 16'($urandom);
+          bit ok = (ntx >= 1) && (ntx <= 12) &&
+                   (ddm == 0 || ((ntx >= 2) && (nddm >= 1) && (nddm <= ntx - 1)));
+          apb_write(A_N_DDM, 32'(nddm), 4'hF, 0);
+          apb_write(A_DDM_WEAK, 32'(weak_factor), 4'hF, 0);
+          apb_write(A_CTRL, 32'h1, 4'hF, ok ? 0 : 1);
+          expect_armed(ok, $sformatf("after a commit of DDM %0d N_TX %0d N_DDM %0d", ddm, ntx, nddm));
+          if (ok) begin
+            accepted++;
+            run_frames(1, 0);
+            expect_ddm_context(m_frames - 1, 1'(ddm), ntx, nddm, weak_factor);
+          end else begin
+            refused++;
+          end
+        end
+      end
+    end
+    wait_idle(10000);
+    $display("   %0d commits accepted, %0d refused", accepted, refused);
+    if (accepted != 12 * 16 + 66 || refused != 2 * 256 - accepted)
+      fail("commit check counts differ from the limits");
+
+    // The frame after the last accepted set keeps it without a commit
+    run_frames(1, 0);
+    wait_idle(5000);
+    if (f_ctx[m_frames-1] !== f_ctx[m_frames-2]) fail("a frame without a commit changed its set");
+  endtask
+
+  // A commit decided while a frame start waits for its slot reaches that frame
+  task automatic step_ddm_waiting_frame();
+    int first;
+    logic [15:0] weak_factor = 16'($urandom);
+    bit waited = 0;
+    $display("-- DDM commit while a frame start waits for its slot");
+    wait_idle(10000);
+    apb_write(A_MIMO_MODE, 32'h0, 4'hF, 0);
+    write_geometry(4, 4, 8, 8);
+    apb_write(A_N_DDM, 32'h1, 4'hF, 0);
+    apb_write(A_DDM_WEAK, 32'h0400, 4'hF, 0);
+    apb_write(A_CTRL, 32'h1, 4'hF, 0);
+    first = m_frames;
+    stage_delay_min = '{0, 0, 300};
+    stage_delay_max = '{30, 10, 400};
+    fork
+      run_frames(3, 0);
+      begin
+        // Frame first + 2 requests while frame first still holds its slot
+        do begin
+          @(negedge clk);
+          #3;
+        end while (!(m_frames == first + 2 && acq.req && !acq.grant));
+        wait_cycles(4);
+        #3;
+        waited = (m_frames == first + 2) && acq.req && in_flight(first);
+        if (!waited) fail("the frame start did not wait for its slot");
+        apb_write(A_MIMO_MODE, 32'h1, 4'hF, 0);
+        apb_write(A_N_TX, 32'd8, 4'hF, 0);
+        apb_write(A_N_DDM, 32'd5, 4'hF, 0);
+        apb_write(A_DDM_WEAK, 32'(weak_factor), 4'hF, 0);
+        apb_write(A_CTRL, 32'h1, 4'hF, 0);
+        if (m_frames != first + 2 || !acq.req)
+          fail("the waiting frame was admitted before the commit was decided");
+      end
+    join
+    expect_armed(0, "after the waiting frame was admitted");
+    expect_ddm_context(first, 0, 4, 1, 16'h0400);
+    expect_ddm_context(first + 1, 0, 4, 1, 16'h0400);
+    expect_ddm_context(first + 2, 1, 8, 5, weak_factor);
+    if (cfg.ctx[(first+2)%2].ddm !== 1'b1 || cfg.ctx[(first+2)%2].n_ddm !== 4'd5 ||
+        cfg.ctx[(first+2)%2].ddm_weak !== weak_factor || cfg.ctx[(first+1)%2].ddm !== 1'b0)
+      fail("slot contexts of a TDM and a DDM frame in flight");
+    wait_idle(10000);
+    stage_delay_min = '{0, 0, 0};
+    stage_delay_max = '{30, 10, 60};
+
+    $display("-- TDM commit in the admission cycle goes to the following frame");
+    apb_write(A_MIMO_MODE, 32'h0, 4'hF, 0);
+    admit_during_write(A_CTRL, 32'h1, 0);
+    expect_armed(1, "after a commit in the admission cycle");
+    expect_ddm_context(m_frames - 1, 1, 8, 5, weak_factor);
+    wait_idle(5000);
+    run_frames(1, 0);
+    wait_idle(5000);
+    expect_ddm_context(m_frames - 1, 0, 8, 5, weak_factor);
   endtask
 
   task automatic step_reset_traffic();
