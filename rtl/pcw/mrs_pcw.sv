@@ -16,7 +16,7 @@ module mrs_pcw
 );
 
   // Entries carry data in their low bits, the rest is written as zero
-  localparam int unsigned ENTRY_W = 176;
+  localparam int unsigned ENTRY_W = 189;
   localparam int unsigned FIFO_W = ENTRY_W + 1;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
@@ -95,22 +95,30 @@ module mrs_pcw
   assign two = dml1_in.requested && dml2_in.two && !meta_in.read_error;
 
   always_comb begin
-    record                        = '0;
-    record.frame                  = frame_q;
-    record.seq                    = seq_q;
-    record.kind                   = KIND_RECORD;
-    record.range                  = meta_in.det.range;
-    record.doppler                = meta_in.det.doppler;
-    record.count                  = two ? 2'd2 : 2'd1;
-    record.flags[RF_EDGE]         = dml1_in.edge_hit && !two && !meta_in.read_error;
-    record.flags[RF_READ_ERROR]   = meta_in.read_error;
-    record.flags[RF_REQUESTED]    = dml1_in.requested;
-    record.flags[RF_CAPPED]       = dml1_in.capped;
-    record.flags[RF_OVERFLOW]     = fstat.range_overflow || fstat.doppler_overflow;
-    record.flags[RF_TILE_ERROR]   = fstat.tile_read_error;
-    record.flags[RF_FORMAT_ERROR] = meta_in.format_error;
-    record.cfar_snr               = meta_in.det.snr;
-    record.noise                  = meta_in.det.noise;
+    record                         = '0;
+    record.frame                   = frame_q;
+    record.seq                     = seq_q;
+    record.kind                    = KIND_RECORD;
+    record.range                   = meta_in.det.range;
+    record.doppler                 = meta_in.det.doppler;
+    record.count                   = two ? 2'd2 : 2'd1;
+    record.flags[RF_EDGE]          = dml1_in.edge_hit && !two && !meta_in.read_error;
+    record.flags[RF_READ_ERROR]    = meta_in.read_error;
+    record.flags[RF_REQUESTED]     = dml1_in.requested;
+    record.flags[RF_CAPPED]        = dml1_in.capped;
+    record.flags[RF_OVERFLOW]      = fstat.range_overflow || fstat.doppler_overflow;
+    record.flags[RF_TILE_ERROR]    = fstat.tile_read_error;
+    record.flags[RF_FORMAT_ERROR]  = meta_in.format_error;
+    record.cfar_snr                = meta_in.det.snr;
+    record.noise                   = meta_in.det.noise;
+
+    // Demultiplexer result
+    record.flags[RF_WEAK_ROTATION] = meta_in.ddm.weak_rotation;
+    record.doppler_full            = meta_in.ddm.doppler_full;
+    record.rotation                = meta_in.ddm.rotation;
+    record.ddm_exp                 = meta_in.ddm.exp;
+
+    // Angles of a snapshot that was read
     if (!meta_in.read_error) begin
       record.el_beam  = bf_in.el_beam;
       record.el_frac  = bf_in.el_frac;
@@ -147,6 +155,7 @@ module mrs_pcw
     summary.flags[SF_CAPPED]           = capped_q;
     summary.flags[SF_READ_ERROR]       = (read_errors_q != '0);
     summary.format_error               = fstat.format_error || format_error_q;
+    summary.ddm                        = cfg.ctx[slot_q].ddm;
     summary.range_overflow_count       = fstat.range_overflow_count;
     summary.doppler_overflow_count     = fstat.doppler_overflow_count;
     summary.read_errors                = read_errors_q;

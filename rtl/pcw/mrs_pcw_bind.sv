@@ -33,5 +33,9 @@ bind mrs_pcw mrs_pcw_chk u_pcw_chk (
   .meta_valid       (meta.valid),
   .meta_end         (meta_in.is_end),
   .meta_read_error  (meta_in.read_error),
-  .meta_format_error(meta_in.format_error)
+  .meta_format_error(meta_in.format_error),
+  .meta_doppler     (meta_in.det.doppler),
+  .meta_ddm         (meta_in.ddm),
+  .frame_ddm        (cfg.ctx[slot_q].ddm),
+  .frame_n_tx       (cfg.ctx[slot_q].n_tx)
 );

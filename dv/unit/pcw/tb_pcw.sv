@@ -85,12 +85,18 @@ module tb_pcw;
     bit          two;
     logic [7:0]  index_a;
     logic [7:0]  index_b;
+    bit          weak_rotation;
+    logic [3:0]  rotation;
+    logic [4:0]  ddm_exp;
+    logic [11:0] doppler_full;
   } det_t;
 
   typedef struct {
     int         frame;
     bit         slot;
     bit         aborted;
+    bit         ddm;
+    int         sub_bands;
     mrs_fstat_t fstat;
     int         total;
     int         drops;
@@ -125,6 +131,7 @@ module tb_pcw;
     flags[4] = f.fstat.range_overflow || f.fstat.doppler_overflow;
     flags[5] = f.fstat.tile_read_error;
     flags[6] = d.format_error;
+    flags[7] = d.weak_rotation;
     e[63:56] = flags;
     if (!d.read_error) begin
       e[71:64]   = two ? d.index_a : d.index;
@@ -136,6 +143,9 @@ module tb_pcw;
     end
     e[136:128] = d.snr;
     e[159:144] = d.noise;
+    e[171:160] = d.doppler_full;
+    e[179:176] = d.rotation;
+    e[188:184] = d.ddm_exp;
     return e;
   endfunction
 
@@ -146,7 +156,7 @@ module tb_pcw;
     int read_errors = 0;
     bit capped = 0;
     bit format_error = f.fstat.format_error;
-    logic [8:0] flags = '0;
+    logic [9:0] flags = '0;
     foreach (f.dets[i]) begin
       requests += f.dets[i].requested;
       read_errors += f.dets[i].read_error;
@@ -162,6 +172,7 @@ module tb_pcw;
     flags[6] = capped;
     flags[7] = read_errors != 0;
     flags[8] = format_error;
+    flags[9] = f.ddm;
     e[15:0] = 16'(f.frame);
     e[28:16] = 13'(n);
     e[31:30] = 2'd2;
@@ -170,7 +181,7 @@ module tb_pcw;
     e[79:64] = 16'(f.drops);
     e[95:80] = 16'(failed);
     e[108:96] = 13'(requests);
-    e[120:112] = flags;
+    e[121:112] = flags;
     e[143:128] = f.fstat.range_overflow_count;
     e[159:144] = f.fstat.doppler_overflow_count;
     e[175:160] = 16'(read_errors);
@@ -184,8 +195,8 @@ module tb_pcw;
   // Every draw is a statement of its own. The simulator's optimized build
   // evaluated a draw in the unselected arm of a conditional operator, and the
   // coverage build did not, so the stimulus of a seed depended on the build.
-  localparam int FRAME_DRAWS = 7;
-  localparam int DET_DRAWS = 18;
+  localparam int FRAME_DRAWS = 9;
+  localparam int DET_DRAWS = 21;
 
   // Draws of make_frame alone, without the abort and size picks of run_frames
   localparam int MAKE_DRAWS = FRAME_DRAWS - 2;
@@ -210,11 +221,38 @@ module tb_pcw;
 
   int pct_requested = 30;
   int pct_read_error = 10;
+  int pct_ddm = 0;
 
-  function automatic det_t random_det();
+  // Demultiplexer fields of a detection: rotation q0, exponent e and the weak
+  // flag, with the full Doppler index d_s + 128 q0 wrapped to -64 M to 64 M - 1.
+  // A TDM detection has none, and a failed DDM snapshot keeps only d_s.
+  function automatic det_t set_ddm(input det_t d, input bit ddm, input int sub_bands,
+                                   input int rotation, input int ddm_exp, input bit weak_rotation);
+    int folded = (d.doppler < 64) ? int'(d.doppler) : int'(d.doppler) - 128;
+    int full = folded + 128 * rotation;
+    if (full >= 64 * sub_bands) full -= 128 * sub_bands;
+    d.weak_rotation = 0;
+    d.rotation = '0;
+    d.ddm_exp = '0;
+    d.doppler_full = '0;
+    if (ddm && d.read_error) begin
+      d.doppler_full = 12'(folded);
+    end else if (ddm) begin
+      d.weak_rotation = weak_rotation;
+      d.rotation = 4'(rotation);
+      d.ddm_exp = 5'(ddm_exp);
+      d.doppler_full = 12'(full);
+    end
+    return d;
+  endfunction
+
+  function automatic det_t random_det(input bit ddm, input int sub_bands);
     det_t d;
     int unsigned capped_pick;
     int unsigned format_pick;
+    int unsigned rotation_pick;
+    int unsigned exp_pick;
+    int unsigned weak_pick;
     d.range_bin = 8'($urandom);
     d.doppler = 7'($urandom);
     d.snr = 9'($urandom);
@@ -235,6 +273,11 @@ module tb_pcw;
     d.two = 1'($urandom);
     d.index_a = 8'($urandom);
     d.index_b = 8'($urandom);
+    rotation_pick = $urandom_range(N_TX_MAX - 1, 0);
+    exp_pick = $urandom_range(22, 0);
+    weak_pick = $urandom_range(1, 0);
+    d = set_ddm(d, ddm, sub_bands, int'(rotation_pick) % sub_bands, int'(exp_pick) - 16,
+                weak_pick == 1);
     return d;
   endfunction
 
@@ -247,6 +290,10 @@ module tb_pcw;
   mrs_dml1_res_t dml1_q       [$];
   mrs_dml2_res_t dml2_q       [$];
   int            gap_pct = 50;
+
+  // Set by the reset step, so that the sources offer their heads in reset and
+  // a result taken there would be seen
+  bit            offer_in_reset = 0;
 
   // Set by a step that holds the design for millions of cycles with no
   // traffic. The drivers stop waking at every cycle, which would take most
@@ -266,6 +313,10 @@ module tb_pcw;
       m.det.noise = d.noise;
       m.read_error = d.read_error;
       m.format_error = d.format_error;
+      m.ddm.weak_rotation = d.weak_rotation;
+      m.ddm.rotation = d.rotation;
+      m.ddm.exp = d.ddm_exp;
+      m.ddm.doppler_full = d.doppler_full;
       m.total = 16'($urandom);
       m.drops = 16'($urandom);
       meta_q.push_back(m);
@@ -318,7 +369,7 @@ module tb_pcw;
       @(negedge clk); \
       gap_pick = $urandom_range(99, 0); \
       if (taken) void'(queue.pop_front()); \
-      if (!rst_n) begin \
+      if (!rst_n && !offer_in_reset) begin \
         port.valid = 1'b0; \
       end else if (!(port.valid && !taken)) begin \
         if (queue.size() > 0 && gap_pick >= gap_pct) begin \
@@ -441,8 +492,9 @@ module tb_pcw;
   int frames_started = 0;
   int frames_done = 0;
 
-  // Start a frame and queue its records; the end marker is queued by finish_frame
-  task automatic start_frame(input frame_t f);
+  // Start a frame and queue its records, with the results offered from the
+  // start pulse on when results_first is set
+  task automatic start_frame(input frame_t f, input bit results_first = 0);
     int index = frames.size();
     frames.push_back(f);
     foreach (f.dets[i]) entry_is_summary.push_back(0);
@@ -462,10 +514,13 @@ module tb_pcw;
       expected.push_back(e);
     end
     failed_of_frame[index] = 0;
+    if (results_first) queue_records(f);
 
-    // Frame status is settled before the angle stage starts
+    // Frame status and context are settled before the angle stage starts
     @(negedge clk);
     cfg.fstat[f.slot] = f.fstat;
+    cfg.ctx[f.slot].ddm = f.ddm;
+    cfg.ctx[f.slot].n_tx = 4'(f.sub_bands);
     angle_stage.frame = 16'(f.frame);
     angle_stage.slot = f.slot;
     angle_stage.aborted = f.aborted;
@@ -475,8 +530,10 @@ module tb_pcw;
     frames_started++;
 
     // Results may arrive at any time after the start
-    repeat ($urandom_range(5, 0)) @(negedge clk);
-    queue_records(f);
+    if (!results_first) begin
+      repeat ($urandom_range(5, 0)) @(negedge clk);
+      queue_records(f);
+    end
   endtask
 
   task automatic finish_frame(input frame_t f);
@@ -497,6 +554,10 @@ module tb_pcw;
     bit fstat_aborted;
     int unsigned drop_pick;
     int unsigned drop_count;
+    int unsigned ddm_pick;
+    int unsigned sub_band_pick;
+    ddm_pick = $urandom_range(99, 0);
+    sub_band_pick = $urandom_range(N_TX_MAX, DDM_M_MIN);
     fstat_low = $urandom;
     fstat_high = $urandom;
     fstat_aborted = 1'($urandom);
@@ -509,7 +570,9 @@ module tb_pcw;
     f.fstat.aborted = aborted && fstat_aborted;
     f.drops = (drop_pick == 0) ? int'(drop_count) : 0;
     f.total = count + f.drops;
-    for (int i = 0; i < count; i++) f.dets.push_back(random_det());
+    f.ddm = ddm_pick < pct_ddm;
+    f.sub_bands = int'(sub_band_pick);
+    for (int i = 0; i < count; i++) f.dets.push_back(random_det(f.ddm, f.sub_bands));
     return f;
   endfunction
 
@@ -541,10 +604,21 @@ module tb_pcw;
   int     cov_format_records = 0;
   int     cov_format_from_records = 0;
   int     cov_format_from_fstat = 0;
+  int     cov_ddm_records = 0;
+  int     cov_weak = 0;
+  int     cov_negative_full = 0;
+  int     cov_negative_exp = 0;
+  int     cov_ddm_failed = 0;
+  int     cov_ddm_summaries = 0;
+  int     cov_ddm_aborted = 0;
+  int     cov_tdm_summaries = 0;
 
   // Records whose inputs the writer has taken, and records it has issued
   int     records_taken = 0;
   int     records_issued = 0;
+  int     reset_cycles = 0;
+  int     offered_in_reset = 0;
+  int     starts_after_reset = 0;
   bit     entry_is_summary    [$];
   bit     summary_owed = 0;
 
@@ -556,6 +630,20 @@ module tb_pcw;
       @(negedge clk);
       #2;
       if (!rst_n) begin
+        // From the second cycle in reset the writer takes and issues nothing
+        reset_cycles++;
+        if (reset_cycles >= 2) begin
+          if (meta.ready || bf_res.ready || dml1_res.ready || dml2_res.ready) begin
+            fail("result taken in reset");
+          end
+          if (ring_wr.req_valid || ring_wr.data_valid) fail("ring write issued in reset");
+          if (evt.frame_done || evt.records_irq || evt.ring_write_error || evt.ring_full ||
+              angle_stage.done) begin
+            fail("event output high in reset");
+          end
+          if (evt.ring_head !== '0) fail("RING_HEAD not cleared in reset");
+          offered_in_reset += meta.valid;
+        end
         req_seen  = 0;
         data_seen = 0;
         rsp_q.delete();
@@ -576,6 +664,8 @@ module tb_pcw;
         bit     fire;
         int     threshold;
         longint size;
+        if (reset_cycles > 0 && angle_stage.start && meta.valid) starts_after_reset++;
+        reset_cycles = 0;
         cycle++;
         size = longint'(1) << cfg.ring_size_log;
 
@@ -643,12 +733,22 @@ module tb_pcw;
               cov_read_errors += e.data[57];
               cov_capped += e.data[59];
               cov_format_records += e.data[62];
+              if (frames[e.frame_index].ddm) begin
+                cov_ddm_records++;
+                cov_weak += e.data[63];
+                cov_negative_full += e.data[171];
+                cov_negative_exp += e.data[188];
+                cov_ddm_failed += e.data[57];
+              end
             end else begin
               cov_format_from_fstat += e.data[120] && frames[e.frame_index].fstat.format_error;
               cov_format_from_records += e.data[120] && !frames[e.frame_index].fstat.format_error;
               cov_aborted += e.data[112];
               cov_failed += (e.data[95:80] != 0);
               cov_drops += e.data[117];
+              cov_ddm_summaries += e.data[121];
+              cov_ddm_aborted += e.data[121] && e.data[112];
+              cov_tdm_summaries += !e.data[121];
             end
             error_pick   = $urandom_range(99, 0);
             latency_pick = $urandom_range(latency_max, latency_min);
@@ -752,8 +852,50 @@ module tb_pcw;
   // of the 24-bit coalescing timer
   localparam longint HOLD_CYCLES = (longint'(1) << 24) + 64;
 
+  // Drop every queued and offered result, as the reset of the units upstream does
+  task automatic drop_results();
+    meta_q.delete();
+    bf_q.delete();
+    dml1_q.delete();
+    dml2_q.delete();
+    meta.valid = 1'b0;
+    bf_res.valid = 1'b0;
+    dml1_res.valid = 1'b0;
+    dml2_res.valid = 1'b0;
+  endtask
+
+  // Forget the entries that the writer owed when the reset came
+  task automatic forget_entries();
+    expected.delete();
+    entry_is_summary.delete();
+    req_issued = 0;
+    records_taken = 0;
+    records_issued = 0;
+    summary_owed = 0;
+    full_wait = 0;
+    frames_started = frames_done;
+  endtask
+
+  // Wait for a condition of the reset step, and fail after a long time
+  task automatic wait_reset_point(input int point, input int base);
+    int waited = 0;
+    bit reached = 0;
+    while (!reached && waited < 100000) begin
+      @(negedge clk);
+      #3;
+      waited++;
+      case (point)
+        0: reached = (data_seen - base >= 8) && (data_seen > responses) && (meta_q.size() > 0);
+        1: reached = waited >= 2;
+        default: reached = (expected.size() == 0) && (data_seen > responses);
+      endcase
+    end
+    if (!reached) fail($sformatf("reset point %0d not reached", point));
+  endtask
+
   // A step that asks for aborted frames gets at least one, in its last frame
-  task automatic run_frames(input int count, input int max_dets, input int pct_aborted);
+  task automatic run_frames(input int count, input int max_dets, input int pct_aborted,
+                            input int min_dets = 0);
     bit any_aborted = 0;
     for (int i = 0; i < count; i++) begin
       string start_state;
@@ -763,7 +905,7 @@ module tb_pcw;
       frame_t f;
       start_state = process::self().get_randstate();
       abort_pick = $urandom_range(99, 0);
-      dets = $urandom_range(max_dets, 0);
+      dets = $urandom_range(max_dets, min_dets);
       aborted = abort_pick < pct_aborted;
       if (pct_aborted > 0 && i == count - 1 && !any_aborted) aborted = 1;
       any_aborted |= aborted;
@@ -805,7 +947,10 @@ module tb_pcw;
     $display("-- ring full stall and resume");
     cfg.ring_size_log = 5'd4;
     pauses_wanted = 1;
-    run_frames(3, 40, 0);
+
+    // Take 20 records or more in each frame, so that the first frame alone
+    // fills the 16 entries during a pause whatever the seed
+    run_frames(3, 40, 0, 20);
     while (pauses_wanted) @(negedge clk);
     if (full_cycles == 0) fail("the ring never filled");
 
@@ -887,6 +1032,110 @@ module tb_pcw;
       frame_number++;
     end
 
+    $display("-- DDM records over every rotation, exponent and folded-bin edge");
+    for (int sub_bands = DDM_M_MIN; sub_bands <= N_TX_MAX; sub_bands++) begin
+      frame_t f;
+      int     edge_bins[5] = '{0, 63, 64, 127, -1};
+      int     k = 0;
+      bit     full_min = 0;
+      bit     full_max = 0;
+      f = make_frame(frame_number, 0, 0);
+      f.ddm = 1;
+      f.sub_bands = sub_bands;
+      for (int rotation = 0; rotation < sub_bands; rotation++) begin
+        foreach (edge_bins[b]) begin
+          det_t d;
+          d = random_det(1, sub_bands);
+          d.read_error = 0;
+          d.format_error = 0;
+          if (edge_bins[b] >= 0) d.doppler = 7'(edge_bins[b]);
+          d = set_ddm(d, 1, sub_bands, rotation, (k % 23) - 16, (k % 3) == 1);
+          full_min |= (d.doppler_full == 12'(-64 * sub_bands));
+          full_max |= (d.doppler_full == 12'(64 * sub_bands - 1));
+          f.dets.push_back(d);
+          k++;
+        end
+      end
+      // Failed snapshots with a negative and a positive folded bin
+      for (int b = 0; b < 2; b++) begin
+        det_t d;
+        d = random_det(1, sub_bands);
+        d.read_error = 1;
+        d.format_error = (b == 1);
+        d.doppler = b ? 7'd100 : 7'd27;
+        d = set_ddm(d, 1, sub_bands, 0, 0, 0);
+        f.dets.push_back(d);
+      end
+      if (!full_min || !full_max) fail($sformatf("M = %0d: full index ends not reached", sub_bands));
+      f.total = f.dets.size() + f.drops;
+      run_frame(f);
+      frame_number++;
+    end
+
+    $display("-- aborted DDM frame");
+    begin
+      frame_t f;
+      f = make_frame(frame_number, 0, 1);
+      f.ddm = 1;
+      run_frame(f);
+      frame_number++;
+    end
+
+    $display("-- TDM and DDM frames mixed, with aborts, read errors and backpressure");
+    pct_ddm = 50;
+    pct_read_error = 20;
+    run_frames(12, 16, 20);
+    pct_read_error = 10;
+
+    $display("-- reset with ring writes in flight, then a frame from the first cycle after it");
+    latency_min = 20;
+    latency_max = 40;
+    gap_pct = 20;
+    for (int point = 0; point < 3; point++) begin
+      frame_t f;
+      frame_t next;
+      int     base;
+      int     hold;
+      int     gap_saved;
+      f = make_frame(frame_number, 40, 0);
+      base = data_seen;
+      start_frame(f);
+      if (point == 2) queue_end(f);
+      wait_reset_point(point, base);
+      $display("   reset at point %0d: %0d entries written, %0d writes outstanding, %0d results queued",
+               point, data_seen - base, data_seen - responses, meta_q.size());
+
+      // Enter reset with the results still offered
+      @(negedge clk);
+      #1;
+      offer_in_reset = 1;
+      rst_n = 1'b0;
+      forget_entries();
+      hold = $urandom_range(5, 2);
+      repeat (hold) @(posedge clk);
+
+      // Leave reset after a rising edge, so that the next falling edge starts
+      // the frame and offers its results in the first cycle after the reset
+      #1;
+      rst_n = 1'b1;
+      offer_in_reset = 0;
+      drop_results();
+      frame_number = 0;
+      next = make_frame(frame_number, 10, 0);
+      gap_saved = gap_pct;
+      gap_pct = 0;
+      start_frame(next, 1);
+      gap_pct = gap_saved;
+      finish_frame(next);
+      frame_number++;
+    end
+    if (offered_in_reset == 0) fail("no result was offered in reset");
+    if (starts_after_reset != 3) fail("frames not started with results in the first cycle after reset");
+    pct_ddm = 0;
+    gap_pct = 50;
+    latency_min = 1;
+    latency_max = 20;
+
     $display("-- pipelined writes");
     cfg.coal_count = 16'd1;
     cfg.coal_timeout = '0;
@@ -922,9 +1171,17 @@ module tb_pcw;
     $display(
       "coverage: format error records %0d, summaries flagged by records %0d, by the frame status %0d",
       cov_format_records, cov_format_from_records, cov_format_from_fstat);
+    $display(
+      "coverage: DDM records %0d, weak %0d, negative full index %0d, negative exponent %0d, failed %0d",
+      cov_ddm_records, cov_weak, cov_negative_full, cov_negative_exp, cov_ddm_failed);
+    $display(
+      "coverage: DDM summaries %0d (%0d aborted), TDM summaries %0d, result cycles offered in reset %0d",
+      cov_ddm_summaries, cov_ddm_aborted, cov_tdm_summaries, offered_in_reset);
     if (cov_pairs == 0 || cov_edges == 0 || cov_read_errors == 0 || cov_capped == 0 ||
         cov_aborted == 0 || cov_failed == 0 || cov_drops == 0 || cov_format_records == 0 ||
-        cov_format_from_records == 0 || cov_format_from_fstat == 0) begin
+        cov_format_from_records == 0 || cov_format_from_fstat == 0 || cov_ddm_records == 0 ||
+        cov_weak == 0 || cov_negative_full == 0 || cov_negative_exp == 0 || cov_ddm_failed == 0 ||
+        cov_ddm_summaries == 0 || cov_ddm_aborted == 0 || cov_tdm_summaries == 0) begin
       fail("a required case was not reached");
     end
     if (errors != 0) begin
