@@ -11,9 +11,13 @@
 #define MRS_FIELD_SET(name, value) \
   (((uint32_t)(value) & name##_MASK) << name##_SHIFT)
 
+/* Signed value of a field of the given width, read unsigned */
+#define MRS_SIGN_EXTEND(value, bits) \
+  ((int32_t)((uint32_t)(value) ^ (1u << ((bits) - 1u))) - (int32_t)(1u << ((bits) - 1u)))
+
 /* Control and status */
 #define MRS_ID_OFFSET                 0x000u
-#define MRS_ID_RESET                  0x4D520101u
+#define MRS_ID_RESET                  0x4D520102u
 #define MRS_ID_BLOCK_SHIFT            16u
 #define MRS_ID_BLOCK_MASK             0xFFFFu
 #define MRS_ID_MAJOR_SHIFT            8u
@@ -296,6 +300,27 @@
 #define MRS_CUBE_FORMAT_BFP_SHIFT     0u
 #define MRS_CUBE_FORMAT_BFP_MASK      0x1u
 
+/* MIMO mode of a frame. A DDM commit needs N_TX (the sub-band count M) from
+   2 to 12 and N_DDM from 1 to M - 1. N_DDM is not checked in TDM. */
+#define MRS_MIMO_MODE_OFFSET          0x164u
+#define MRS_MIMO_MODE_RESET           0x00000000u
+#define MRS_MIMO_MODE_DDM_SHIFT       0u
+#define MRS_MIMO_MODE_DDM_MASK        0x1u
+
+#define MRS_N_DDM_OFFSET              0x168u
+#define MRS_N_DDM_RESET               1u
+#define MRS_N_DDM_VALUE_SHIFT         0u
+#define MRS_N_DDM_VALUE_MASK          0xFu
+#define MRS_N_DDM_MIN                 1u
+#define MRS_DDM_N_TX_MIN              2u
+
+/* Weak-rotation factor, unsigned with 8 fraction bits */
+#define MRS_DDM_WEAK_OFFSET           0x16Cu
+#define MRS_DDM_WEAK_RESET            0x0400u
+#define MRS_DDM_WEAK_VALUE_SHIFT      0u
+#define MRS_DDM_WEAK_VALUE_MASK       0xFFFFu
+#define MRS_DDM_WEAK_FRAC_BITS        8u
+
 /* Table IDs for TBL_SEL.ID and their word counts */
 #define MRS_TBL_RANGE_WINDOW          0u
 #define MRS_TBL_DOPPLER_WINDOW        1u
@@ -367,6 +392,19 @@
 #define MRS_REC_NOISE_SHIFT           16u
 #define MRS_REC_NOISE_MASK            0xFFFFu
 
+/* DDM fields of a record, zero in TDM. DOPPLER_FULL and DDM_EXP are signed. */
+#define MRS_REC_DOPPLER_FULL_WORD     5u
+#define MRS_REC_DOPPLER_FULL_SHIFT    0u
+#define MRS_REC_DOPPLER_FULL_MASK     0xFFFu
+#define MRS_REC_DOPPLER_FULL_BITS     12u
+#define MRS_REC_ROTATION_WORD         5u
+#define MRS_REC_ROTATION_SHIFT        16u
+#define MRS_REC_ROTATION_MASK         0xFu
+#define MRS_REC_DDM_EXP_WORD          5u
+#define MRS_REC_DDM_EXP_SHIFT         24u
+#define MRS_REC_DDM_EXP_MASK          0x1Fu
+#define MRS_REC_DDM_EXP_BITS          5u
+
 /* Record flags */
 #define MRS_REC_FLAG_EDGE             (1u << 0)
 #define MRS_REC_FLAG_READ_ERROR       (1u << 1)
@@ -375,6 +413,7 @@
 #define MRS_REC_FLAG_FFT_SAT          (1u << 4)
 #define MRS_REC_FLAG_TILE_ERROR       (1u << 5)
 #define MRS_REC_FLAG_FORMAT_ERROR     (1u << 6)
+#define MRS_REC_FLAG_WEAK_ROTATION    (1u << 7)
 
 /* Frame summary (kind 2) */
 #define MRS_SUM_RECORDS_WORD          1u
@@ -394,7 +433,7 @@
 #define MRS_SUM_REQUESTS_MASK         0x1FFFu
 #define MRS_SUM_FLAGS_WORD            3u
 #define MRS_SUM_FLAGS_SHIFT           16u
-#define MRS_SUM_FLAGS_MASK            0x1FFu
+#define MRS_SUM_FLAGS_MASK            0x3FFu
 #define MRS_SUM_RANGE_SAT_WORD        4u
 #define MRS_SUM_RANGE_SAT_SHIFT       0u
 #define MRS_SUM_RANGE_SAT_MASK        0xFFFFu
@@ -415,6 +454,7 @@
 #define MRS_SUM_FLAG_CAPPED           (1u << 6)
 #define MRS_SUM_FLAG_SNAP_READ        (1u << 7)
 #define MRS_SUM_FLAG_FORMAT_ERROR     (1u << 8)
+#define MRS_SUM_FLAG_DDM              (1u << 9)
 
 /* Entry field of a ring entry held as eight words */
 #define MRS_ENTRY_GET(words, name) \
