@@ -319,9 +319,10 @@ always allowed. A commit is refused with PSLVERR, and nothing is armed, when the
 pending geometry breaks the limits above. A commit while ``STATUS.ARMED`` is 1
 is accepted and changes nothing.
 
-A frame start that waits for its slot (see `Sequencing`_) is not admitted
-until it leaves the input buffer, so a commit decided while it waits arms the
-set for that frame. This is how a change of mode or format meets a frame that
+A frame start that waits for its slot (see `Sequencing`_) is admitted only
+when its slot is released, while it still waits at the head of the input
+buffer, so a commit decided before that admission arms the set for that
+frame. This is how a change of mode or format meets a frame that
 is already waiting.
 
 A commit or a pending-set write that is decided in the cycle of a frame
