@@ -58,9 +58,6 @@ changed by these results. None of these issues corrupts data or hangs the block.
        therefore given to that frame by the block and to the next frame by the
        model. The top-level tests commit only when no frame start waits, so
        they do not exercise this case.
-   * - Testbench gaps
-     - The point-cloud writer's own testbench has no reset during traffic; the
-       top-level reset test covers a reset with ring writes in flight.
    * - Lines that coverage cannot count
      - Verilator places the counter of a block after its ``return``, so lines in
        functions that return from inside ``if`` or ``case`` are never counted
