@@ -17,14 +17,16 @@ module mrs_snap
   localparam int unsigned CAL_DEPTH = 2 * N_CH,
   localparam int unsigned CAL_ADDR_W = $clog2(CAL_DEPTH),
   localparam int unsigned COEF_WORD_W = 32,
-  localparam int unsigned LANES = AXI_DATA_W / $bits(mrs_cplx16_t),
+  localparam int unsigned SAMPLE_BITS = $bits(mrs_cplx16_t),
+  localparam int unsigned LANES = AXI_DATA_W / SAMPLE_BITS,
   localparam int unsigned LANE_W = $clog2(LANES),
   localparam int unsigned ELEM_FIFO_DEPTH = 16,
   localparam int unsigned ELEM_CNT_W = $clog2(ELEM_FIFO_DEPTH + 1),
   localparam int unsigned META_FIFO_DEPTH = 4,
   localparam int unsigned META_CNT_W = $clog2(META_FIFO_DEPTH + 1),
   localparam int unsigned CAL_LATENCY = 3,
-  localparam int unsigned PIPE_CNT_W = $clog2(CAL_LATENCY + 3)
+  localparam int unsigned DDM_DELAY = 1,
+  localparam int unsigned PIPE_CNT_W = $clog2(CAL_LATENCY + DDM_DELAY + 3)
 ) (
   input logic                clk,
   input logic                rst_n,
@@ -41,10 +43,11 @@ module mrs_snap
 
   // Element side data that travels with the calibration pipeline
   typedef struct packed {
-    logic [ELEM_W-1:0] index;
-    logic              last;
-    logic              read_error;
-    logic [NCI_W-1:0]  noise;
+    logic [ELEM_W-1:0]    index;
+    logic                 last;
+    logic                 read_error;
+    logic [NCI_W-1:0]     noise;
+    logic [DDM_EXP_W-1:0] ddm_exp;
   } side_t;
 
   // Beat of a BFP snapshot through the decoder
@@ -61,6 +64,10 @@ module mrs_snap
   logic                            bfp_q;
   logic          [    GROUP_W-1:0] groups_q;
   logic          [         TX_W:0] start_n_tx;
+  logic                            ddm_q;
+  logic          [       TX_W-1:0] ddm_rows_q;
+  logic          [       TX_W-1:0] ddm_n_q;
+  logic          [ DDM_WEAK_W-1:0] ddm_weak_q;
 
   // List intake and request
   mrs_det_msg_t                    det_msg;
@@ -117,6 +124,16 @@ module mrs_snap
   side_t                           r2_side_q;
   logic          [     LANE_W-1:0] r2_lane_q;
   logic                            r2_zero_q;
+  logic                            r1_half_q;
+  logic                            r2_half_q;
+  logic                            r3_valid_q;
+  side_t                           r3_side_q;
+  logic          [COEF_WORD_W-1:0] r3_coef_q;
+  logic                            cal_in_valid;
+  side_t                           cal_in_side;
+  mrs_cplx16_t                     cal_sample;
+  logic          [COEF_WORD_W-1:0] cal_coef;
+  mrs_cplx16_t                     land_sample;
   logic          [CAL_LATENCY-1:0] cal_valid_q;
   side_t                           cal_side_q           [CAL_LATENCY];
   logic          [       CH_W-1:0] channel;
@@ -131,6 +148,20 @@ module mrs_snap
   logic          [COEF_WORD_W-1:0] cal_rdata;
   mrs_cplx_cal_t                   cal_value;
   mrs_elem_t                       elem_out;
+
+  // Demultiplexer
+  logic          [     SLOT_W-1:0] ddm_next_slot;
+  logic                            ddm_pair_read;
+  logic          [     SLOT_W-1:0] ddm_pair_slot;
+  logic          [       TX_W-1:0] ddm_pair_index;
+  mrs_cplx16_t   [       N_RX-1:0] ddm_pair_data;
+  mrs_cplx16_t                     ddm_sample;
+  logic                            ddm_head_ready;
+  logic                            ddm_head_half;
+  mrs_ddm_res_t                    ddm_head_result;
+  logic                            ddm_head_taken;
+  logic                            ddm_release;
+  mrs_ddm_res_t                    ddm_failed;
 
   // Tables
   logic                            map_we;
@@ -168,19 +199,34 @@ module mrs_snap
       table_set_q <= 1'b0;
       bfp_q       <= 1'b0;
       groups_q    <= '0;
+      ddm_q       <= 1'b0;
     end else if (angle_stage.start) begin
       cube_slot_q <= angle_stage.slot;
       table_set_q <= cfg.ctx[angle_stage.slot].table_set;
-      bfp_q <= cfg.ctx[angle_stage.slot].cube_bfp;
+      bfp_q       <= cfg.ctx[angle_stage.slot].cube_bfp;
       groups_q    <= GROUP_W'((start_n_tx + (TX_W + 1)'(BFP_GROUP_SLOTS - 1)) >> GROUP_SHIFT);
+      ddm_q       <= cfg.ctx[angle_stage.slot].ddm;
     end
   end
 
-  // Take a list entry once a landing slot is reserved for it
-  assign det_msg  = det.data;
-  assign det.ready = !end_pending_q && !req_valid_q && (in_flight_q != SLOT_CNT_W'(SLOTS));
+  // Latch the DDM geometry, with M kept within 2 to 12 so that a refused
+  // setting can never index past the result buffer
+  always_ff @(posedge clk) begin
+    if (angle_stage.start) begin
+      ddm_rows_q <= (start_n_tx < (TX_W + 1)'(DDM_M_MIN)) ? TX_W'(DDM_M_MIN)
+                  : (start_n_tx > (TX_W + 1)'(N_TX_MAX)) ? TX_W'(N_TX_MAX) : TX_W'(start_n_tx);
+      ddm_n_q <= cfg.ctx[angle_stage.slot].n_ddm;
+      ddm_weak_q <= cfg.ctx[angle_stage.slot].ddm_weak;
+    end
+  end
+
+  // Take a list entry once a landing slot is reserved for it, never in reset
+  // and never in the cycle that latches the frame context
+  assign det_msg = det.data;
+  assign det.ready = rst_n && !angle_stage.start && !end_pending_q && !req_valid_q
+                  && (in_flight_q != SLOT_CNT_W'(SLOTS));
   assign det_take = det.valid && det.ready;
-  assign alloc    = det_take && !det_msg.is_end;
+  assign alloc = det_take && !det_msg.is_end;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -292,7 +338,11 @@ module mrs_snap
     .read       (channel_read),
     .read_slot  (r1_slot_q),
     .read_pos   (land_rpos),
-    .read_data  (land_rdata)
+    .read_data  (land_rdata),
+    .pair_read  (ddm_pair_read),
+    .pair_slot  (ddm_pair_slot),
+    .pair_index (ddm_pair_index),
+    .pair_data  (ddm_pair_data)
   );
 
   // Track landed slots and their read and format errors
@@ -332,7 +382,7 @@ module mrs_snap
   assign credit_ok   = (bf_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH))
                     && (dml_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH));
   assign meta_ok = (elem_q != '0) || meta_in_ready;
-  assign issue = head_landed && credit_ok && meta_ok;
+  assign issue = (ddm_q ? ddm_head_ready : head_landed) && credit_ok && meta_ok;
   assign elem_last = (elem_q == ELEM_W'(ELEMS - 1));
 
   always_ff @(posedge clk) begin
@@ -378,13 +428,15 @@ module mrs_snap
       r1_side_q.last       <= elem_last;
       r1_side_q.read_error <= slot_error_q[read_ptr_q];
       r1_side_q.noise      <= slot_det_q[read_ptr_q].noise;
+      r1_side_q.ddm_exp    <= (ddm_q && !slot_error_q[read_ptr_q]) ? ddm_head_result.exp : '0;
+      r1_half_q            <= ddm_head_half;
     end
   end
 
   // Read the channel's beat and coefficient
   assign channel = map_rdata;
   assign channel_ok = (channel < CH_W'(N_CH));
-  assign channel_read = r1_valid_q;
+  assign channel_read = r1_valid_q && !ddm_q;
 
   // Channels of BFP groups that were not read are zero
   assign unread_group = bfp_q && ((channel >> GROUP_CH_SHIFT) >= CH_W'(groups_q));
@@ -419,6 +471,7 @@ module mrs_snap
       r2_side_q <= r1_side_q;
       r2_lane_q <= channel[LANE_W-1:0];
       r2_zero_q <= !channel_ok || r1_side_q.read_error || unread_group;
+      r2_half_q <= r1_half_q;
     end
   end
 
@@ -426,26 +479,80 @@ module mrs_snap
   assign free      = r2_valid_q && r2_side_q.last;
   assign free_slot = r2_slot_q;
 
-  // Calibrate
+  // Demultiplex the snapshots of a DDM frame. Its channels come one cycle
+  // later than the landed ones, so the element's side data and coefficient
+  // wait one more cycle.
+  mrs_snap_ddm #(
+    .SLOTS(SLOTS)
+  ) u_ddm (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .frame_start  (angle_stage.start),
+    .first_slot   (issue_ptr_q),
+    .enable       (ddm_q),
+    .rows         (ddm_rows_q),
+    .n_ddm        (ddm_n_q),
+    .weak_factor  (ddm_weak_q),
+    .slot_landed  (slot_landed_q),
+    .next_slot    (ddm_next_slot),
+    .next_doppler (slot_det_q[ddm_next_slot].doppler),
+    .pair_read    (ddm_pair_read),
+    .pair_slot    (ddm_pair_slot),
+    .pair_index   (ddm_pair_index),
+    .pair_data    (ddm_pair_data),
+    .cal_read     (r1_valid_q && ddm_q),
+    .cal_half     (r1_half_q),
+    .cal_channel  (channel),
+    .cal_zero     (!channel_ok || r1_side_q.read_error),
+    .cal_sample   (ddm_sample),
+    .head_ready   (ddm_head_ready),
+    .head_half    (ddm_head_half),
+    .head_result  (ddm_head_result),
+    .head_taken   (ddm_head_taken),
+    .release_valid(ddm_release),
+    .release_half (r2_half_q)
+  );
+
+  assign ddm_head_taken = ddm_q && issue && elem_last;
+  assign ddm_release    = ddm_q && free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      r3_valid_q <= 1'b0;
+    end else begin
+      r3_valid_q <= r2_valid_q && ddm_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    r3_side_q <= r2_side_q;
+    r3_coef_q <= cal_rdata;
+  end
+
+  // Calibrate the landed channel, or the demultiplexed one
+  assign land_sample  = r2_zero_q ? '0 : land_rdata[SAMPLE_BITS*r2_lane_q+:SAMPLE_BITS];
+  assign cal_sample   = ddm_q ? ddm_sample : land_sample;
+  assign cal_coef     = ddm_q ? r3_coef_q : cal_rdata;
+  assign cal_in_valid = ddm_q ? r3_valid_q : r2_valid_q;
+  assign cal_in_side  = ddm_q ? r3_side_q : r2_side_q;
+
   mrs_snap_cal u_cal_mul (
-    .clk  (clk),
-    .beat (land_rdata),
-    .lane (r2_lane_q),
-    .zero (r2_zero_q),
-    .coef (cal_rdata),
-    .value(cal_value)
+    .clk   (clk),
+    .sample(cal_sample),
+    .coef  (cal_coef),
+    .value (cal_value)
   );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       cal_valid_q <= '0;
     end else begin
-      cal_valid_q <= {cal_valid_q[CAL_LATENCY-2:0], r2_valid_q};
+      cal_valid_q <= {cal_valid_q[CAL_LATENCY-2:0], cal_in_valid};
     end
   end
 
   always_ff @(posedge clk) begin
-    cal_side_q[0] <= r2_side_q;
+    cal_side_q[0] <= cal_in_side;
     for (int i = 1; i < CAL_LATENCY; i++) begin
       cal_side_q[i] <= cal_side_q[i-1];
     end
@@ -457,7 +564,7 @@ module mrs_snap
   assign elem_out.last       = cal_side_q[CAL_LATENCY-1].last;
   assign elem_out.read_error = cal_side_q[CAL_LATENCY-1].read_error;
   assign elem_out.noise      = cal_side_q[CAL_LATENCY-1].noise;
-  assign elem_out.ddm_exp    = '0;
+  assign elem_out.ddm_exp    = cal_side_q[CAL_LATENCY-1].ddm_exp;
 
   // Buffer the elements for each consumer
   mrs_fifo #(
@@ -534,7 +641,16 @@ module mrs_snap
       meta_in.det          = slot_det_q[read_ptr_q];
       meta_in.read_error   = slot_error_q[read_ptr_q];
       meta_in.format_error = slot_format_q[read_ptr_q];
+      if (ddm_q) begin
+        meta_in.ddm = slot_error_q[read_ptr_q] ? ddm_failed : ddm_head_result;
+      end
     end
+  end
+
+  // A failed DDM snapshot keeps only the signed folded bin
+  always_comb begin
+    ddm_failed              = '0;
+    ddm_failed.doppler_full = DOPPLER_FULL_W'($signed(slot_det_q[read_ptr_q].doppler));
   end
 
   assign meta_push = end_push || (issue && (elem_q == '0));

@@ -45,5 +45,47 @@ bind mrs_snap mrs_snap_chk #(
   .dec_out_valid   (dec_out_valid),
   .dec_out_index   (dec_out_tag.index),
   .read_error_event(read_error_event_q),
-  .format_event    (format_event_q)
+  .format_event    (format_event_q),
+  .ddm             (ddm_q),
+  .channel_read    (channel_read),
+  .pair_read       (ddm_pair_read),
+  .elem_exp        (elem_out.ddm_exp),
+  .meta_ddm_zero   (meta_in.ddm == '0)
+);
+
+bind mrs_snap_ddm mrs_snap_ddm_chk #(
+  .ADDR_W(ADDR_W)
+) u_ddm_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .frame_start  (frame_start),
+  .enable       (enable),
+  .rows         (rows),
+  .busy         (busy_q),
+  .summed       (summed_q),
+  .ready        (ready_q),
+  .lanes        (lanes_q),
+  .lanes_start  (lanes_start),
+  .lane_half    (lane_half_q),
+  .pair_read    (pair_read),
+  .pair_index   (pair_index),
+  .row_valid    (row_valid_q),
+  .row_writing  (u_row.writing_q),
+  .ram_we       (ram_we),
+  .ram_waddr    (ram_waddr),
+  .done         (summed),
+  .done_half    (summed_half),
+  .measure      (measure_q),
+  .measure_start(measure_start),
+  .measure_half (measure_half_q),
+  .power_re     (power_re),
+  .power_raddr  (power_raddr),
+  .pick_done    (pick_done),
+  .rotation     (rotation),
+  .cal_read     (cal_read),
+  .cal_half     (cal_half),
+  .head_taken   (head_taken),
+  .head_half    (head_q),
+  .release_valid(release_valid),
+  .release_half (release_half)
 );

@@ -3,9 +3,6 @@
 module mrs_snap_cal
   import mrs_pkg::*;
 #(
-  localparam int unsigned SAMPLE_BITS = $bits(mrs_cplx16_t),
-  localparam int unsigned LANES = AXI_DATA_W / SAMPLE_BITS,
-  localparam int unsigned LANE_W = $clog2(LANES),
   localparam int unsigned COEF_W = 16,
   localparam int unsigned PROD_W = SAMPLE_W + COEF_W + 1,
   localparam int unsigned ROUND_SHIFT = 12,
@@ -13,22 +10,16 @@ module mrs_snap_cal
   localparam logic signed [ROUND_W-1:0] SAT_MAX = ROUND_W'((1 << (CAL_W - 1)) - 1),
   localparam logic signed [ROUND_W-1:0] SAT_MIN = -ROUND_W'(1 << (CAL_W - 1))
 ) (
-  input  logic                           clk,
-  input  logic          [AXI_DATA_W-1:0] beat,
-  input  logic          [    LANE_W-1:0] lane,
-  input  logic                           zero,
-  input  logic          [  2*COEF_W-1:0] coef,
-  output mrs_cplx_cal_t                  value
+  input  logic                         clk,
+  input  mrs_cplx16_t                  sample,
+  input  logic          [2*COEF_W-1:0] coef,
+  output mrs_cplx_cal_t                value
 );
 
-  mrs_cplx16_t               sample;
   logic signed [ PROD_W-1:0] prod_i;
   logic signed [ PROD_W-1:0] prod_q;
   logic signed [ROUND_W-1:0] round_i;
   logic signed [ROUND_W-1:0] round_q;
-
-  // Pick the channel of the beat, or zero
-  assign sample = zero ? '0 : beat[SAMPLE_BITS*lane+:SAMPLE_BITS];
 
   // Multiply by the coefficient over three stages
   mrs_cmul #(

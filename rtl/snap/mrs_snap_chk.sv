@@ -47,7 +47,12 @@ module mrs_snap_chk
   input logic                       dec_out_valid,
   input logic      [      TX_W-1:0] dec_out_index,
   input logic                       read_error_event,
-  input logic                       format_event
+  input logic                       format_event,
+  input logic                       ddm,
+  input logic                       channel_read,
+  input logic                       pair_read,
+  input logic      [ DDM_EXP_W-1:0] elem_exp,
+  input logic                       meta_ddm_zero
 );
 
   logic [    SLOT_W-1:0] req_tag_q;
@@ -91,6 +96,10 @@ module mrs_snap_chk
   a_aborted_list :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_valid && det_ready && aborted_q |-> det_end);
+
+  // No list entry is taken in reset
+  a_reset_ready :
+  assert property (@(posedge clk) !rst_n |-> !det_ready);
 
   // Reserved slots stay within the landing buffer
   a_in_flight :
@@ -137,6 +146,16 @@ module mrs_snap_chk
   a_dec_out_groups :
   assert property (@(posedge clk) disable iff (!rst_n)
     dec_out_valid |-> bfp && 32'(dec_out_index) < 32'(BFP_GROUP_SLOTS) * 32'(groups));
+
+  // The landing buffer serves calibration or the demultiplexer, never both
+  a_land_one_read :
+  assert property (@(posedge clk) disable iff (!rst_n) !(channel_read && pair_read));
+
+  // TDM elements and meta entries carry no DDM result
+  a_tdm_exp :
+  assert property (@(posedge clk) disable iff (!rst_n) push && !ddm |-> elem_exp == '0);
+  a_tdm_meta :
+  assert property (@(posedge clk) disable iff (!rst_n) meta_push && !ddm |-> meta_ddm_zero);
 
   // A format error is also a read error of its snapshot
   a_format_read_error :

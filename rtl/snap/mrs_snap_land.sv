@@ -34,7 +34,13 @@ module mrs_snap_land
   input  logic                  read,
   input  logic [    SLOT_W-1:0] read_slot,
   input  logic [     POS_W-1:0] read_pos,
-  output logic [AXI_DATA_W-1:0] read_data
+  output logic [AXI_DATA_W-1:0] read_data,
+
+  // Both beats of block p, in the next cycle
+  input  logic                  pair_read,
+  input  logic [    SLOT_W-1:0] pair_slot,
+  input  logic [      TX_W-1:0] pair_index,
+  output logic [BLOCK_BITS-1:0] pair_data
 );
 
   typedef logic [BANK_W-1:0] bank_table_t[POSITIONS];
@@ -69,7 +75,11 @@ module mrs_snap_land
   logic [     BANK_W-1:0] read_bank;
   logic [BANK_ADDR_W-1:0] read_addr;
   logic [     BANK_W-1:0] read_bank_q;
-  logic [ AXI_DATA_W-1:0] bank_rdata  [SELECTS];
+  logic [ AXI_DATA_W-1:0] bank_rdata       [SELECTS];
+  logic [      POS_W-1:0] pair_low_pos;
+  logic [      POS_W-1:0] pair_high_pos;
+  logic [     BANK_W-1:0] pair_low_bank_q;
+  logic [     BANK_W-1:0] pair_high_bank_q;
 
   // Split a decoded block into receivers 0 to 7 and 8 to 15
   assign low_pos   = {block_index, 1'b0};
@@ -87,6 +97,17 @@ module mrs_snap_land
     end
   end
 
+  // A pair read takes the banks of positions 2p and 2p + 1, which always differ
+  assign pair_low_pos  = {pair_index, 1'b0};
+  assign pair_high_pos = {pair_index, 1'b1};
+
+  always_ff @(posedge clk) begin
+    if (pair_read) begin
+      pair_low_bank_q  <= POS_BANK[pair_low_pos];
+      pair_high_bank_q <= POS_BANK[pair_high_pos];
+    end
+  end
+
   for (genvar k = 0; k < BANKS; k++) begin : g_bank
     logic                   raw_hit;
     logic                   low_hit;
@@ -94,6 +115,9 @@ module mrs_snap_land
     logic                   we;
     logic [BANK_ADDR_W-1:0] waddr;
     logic [ AXI_DATA_W-1:0] wdata;
+    logic                   pair_low_hit;
+    logic                   re;
+    logic [BANK_ADDR_W-1:0] raddr;
 
     // Steer a 16-bit beat or one half of a block to this bank
     assign raw_hit  = raw_valid && (POS_BANK[raw_pos] == BANK_W'(k));
@@ -114,6 +138,13 @@ module mrs_snap_land
       end
     end
 
+    // Read a channel's beat, or one half of a pair
+    assign pair_low_hit = (POS_BANK[pair_low_pos] == BANK_W'(k));
+    assign re = (read && (read_bank == BANK_W'(k)))
+             || (pair_read && (pair_low_hit || (POS_BANK[pair_high_pos] == BANK_W'(k))));
+    assign raddr = !pair_read ? read_addr
+                 : {pair_slot, pair_low_hit ? POS_ROW[pair_low_pos] : POS_ROW[pair_high_pos]};
+
     mrs_ram_1r1w #(
       .DEPTH(BANK_DEPTH),
       .WIDTH(AXI_DATA_W)
@@ -122,8 +153,8 @@ module mrs_snap_land
       .we   (we),
       .waddr(waddr),
       .wdata(wdata),
-      .re   (read && (read_bank == BANK_W'(k))),
-      .raddr(read_addr),
+      .re   (re),
+      .raddr(raddr),
       .rdata(bank_rdata[k])
     );
   end
@@ -134,5 +165,6 @@ module mrs_snap_land
   end
 
   assign read_data = bank_rdata[read_bank_q];
+  assign pair_data = {bank_rdata[pair_high_bank_q], bank_rdata[pair_low_bank_q]};
 
 endmodule
