@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Frames, snapshots and expected elements for the snapshot fetch unit test."""
 
+import cmath
 import ctypes
 import json
+import math
 import os
 import random
 import sys
@@ -32,6 +34,8 @@ class Library:
         self.lib.mrs_bfp_encode.restype = None
         self.lib.mrs_snap_calibrate.argtypes = [words, words, words, ints, ints]
         self.lib.mrs_snap_calibrate.restype = None
+        self.lib.mrs_ddm_demux.argtypes = [ctypes.c_uint32] * 4 + [words, words, ints]
+        self.lib.mrs_ddm_demux.restype = None
 
     def decode(self, block):
         i = (ctypes.c_int16 * model.N_RX)()
@@ -54,6 +58,13 @@ class Library:
             (ctypes.c_uint32 * model.N_CH)(*tables.cal[table_set]),
             (ctypes.c_uint32 * model.N_CH)(*snapshot), out_i, out_q)
         return [(out_i[m], out_q[m]) for m in range(model.ELEMS)]
+
+    def ddm_demux(self, m, n_ddm, weak, doppler, snapshot):
+        out = (ctypes.c_uint32 * model.N_CH)()
+        info = (ctypes.c_int32 * 4)()
+        self.lib.mrs_ddm_demux(m, n_ddm, weak, doppler, (ctypes.c_uint32 * model.N_CH)(*snapshot),
+                               out, info)
+        return list(out), tuple(info)
 
 
 def bfp_beats(n_tx):
@@ -146,9 +157,13 @@ def extreme_word(rng):
     return rng.choice([FULL, 0x7FFF]) | rng.choice([FULL, 0x7FFF]) << 16
 
 
-def table_writes(rng, table_set, extra_channels, extreme=False):
+def table_writes(rng, table_set, extra_channels, extreme=False, limit=0):
+    """Both tables of a set; a limit draws the map from the channels below it."""
     writes = []
-    channels = rng.sample(range(model.N_CH), model.ELEMS)
+    if limit:
+        channels = [rng.randrange(limit) for _ in range(model.ELEMS)]
+    else:
+        channels = rng.sample(range(model.N_CH), model.ELEMS)
     for m, v in enumerate(channels):
         writes.append((model.MAP_ID, table_set, m, v))
     for m in extra_channels:
@@ -225,7 +240,7 @@ def bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements):
         words = [w for block in blocks for w in block]
         words += [0] * (model.N_CH - len(words))
         script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last} "
-                      f"{split} {int(read_error)} {int(format_error)}")
+                      f"{split} {int(read_error)} {int(format_error)} 0 0 0 0")
         script.append("S " + " ".join(f"{w:08x}" for w in words))
         if read_error:
             values = [(0, 0)] * model.ELEMS
@@ -237,6 +252,173 @@ def bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements):
         for m, value in enumerate(values):
             elements.append(model.pack_element(value, m, int(read_error), noise))
     return saturated, errors, format_errors, crossings
+
+
+def clip(v):
+    return max(-FULL, min(FULL - 1, int(round(v))))
+
+
+def pack(i, q):
+    return (i & 0xFFFF) | (q & 0xFFFF) << 16
+
+
+def ddm_slots(rng, kind, m, n_ddm, rotation, frame):
+    """Samples x[p][r] of the m slots of a DDM snapshot, as (I, Q) pairs."""
+    if kind == "zero":
+        return [[(0, 0)] * model.N_RX for _ in range(m)]
+    if kind == "small":
+        return [[(rng.randint(-3, 3), rng.randint(-3, 3)) for _ in range(model.N_RX)]
+                for _ in range(m)]
+    if kind == "random":
+        return [[(rng.randrange(-FULL, FULL), rng.randrange(-FULL, FULL))
+                 for _ in range(model.N_RX)] for _ in range(m)]
+    if kind == "corner":
+        return [[(-FULL, -FULL)] * model.N_RX for _ in range(m)]
+    if kind == "tie_flat":
+        # Only slot 0: every band has the same power
+        row = [(rng.randrange(-4096, 4096), rng.randrange(-4096, 4096)) for _ in range(model.N_RX)]
+        return [row] + [[(0, 0)] * model.N_RX for _ in range(m - 1)]
+    if kind == "tie_alt":
+        # Slots 0 and m / 2: even bands share one power, odd bands another
+        slots = [[(0, 0)] * model.N_RX for _ in range(m)]
+        for p in (0, m // 2):
+            slots[p] = [(rng.randrange(-4096, 4096), rng.randrange(-4096, 4096))
+                        for _ in range(model.N_RX)]
+        return slots
+    if kind == "noise":
+        sigma = frame.get("noise", 2000)
+        return [[(clip(rng.gauss(0, sigma)), clip(rng.gauss(0, sigma))) for _ in range(model.N_RX)]
+                for _ in range(m)]
+
+    # Transmitter t in band (rotation + t) mod m, or one at full scale
+    full = kind == "full"
+    level = 32767 if full else frame.get("level", 2500)
+    sigma = 0 if full else frame.get("noise", 40)
+    count = 1 if full else n_ddm
+    gains = [[(rng.uniform(0.5, 1.0) * level / (1 if full else count),
+               rng.uniform(0, 2 * math.pi)) for _ in range(model.N_RX)] for _ in range(count)]
+    slots = []
+    for p in range(m):
+        row = []
+        for r in range(model.N_RX):
+            v = complex(rng.gauss(0, sigma), rng.gauss(0, sigma))
+            for t in range(count):
+                band = (rotation + t) % m
+                amplitude = level if full else gains[t][r][0]
+                v += amplitude * cmath.exp(1j * (2 * math.pi * p * band / m + gains[t][r][1]))
+            row.append((clip(v.real), clip(v.imag)))
+        slots.append(row)
+    return slots
+
+
+def ddm_frame(rng, lib, tables, frame, count, frame_errors, script, elements, seen):
+    """Detections of a DDM frame in either format, with the model's demultiplexed elements."""
+    m = frame["n_tx"]
+    setting = frame["ddm"]
+    n_ddm = setting["n_ddm"]
+    weak_factor = setting["weak"]
+    kinds = setting["kinds"]
+    rotations = setting.get("rotations", list(range(m)))
+    bfp = frame.get("bfp", False)
+    beats = bfp_beats(m) if bfp else BEATS
+    cells = []
+    for d in range(count):
+        if bfp and beats > GROUP_SLOTS and d % 4 == 0:
+            cells.append(crossing_cell(rng, beats, cells))
+        else:
+            cell = rng.randrange(256 * 128)
+            while cell in cells:
+                cell = rng.randrange(256 * 128)
+            cells.append(cell)
+    errors = format_errors = 0
+    for d, cell in enumerate(cells):
+        noise = rng.getrandbits(16)
+        doppler = cell & 0x7F
+        kind = kinds[d % len(kinds)]
+        slots = ddm_slots(rng, kind, m, n_ddm, rotations[d % len(rotations)], frame)
+
+        # Slots past M carry data that the demultiplexer must ignore
+        if bfp:
+            split = first_burst(cell, beats)
+            (first, last), bad = bfp_errors(rng, frame_errors.get(d), beats, split)
+            blocks = [lib.encode(slots[t]) if t < m else encoded_block(rng, lib)
+                      for t in range(beats)]
+            for beat in bad:
+                blocks[beat][0] = blocks[beat][0] & ~0xF | rng.randrange(10, 16)
+            snapshot = [0] * model.N_CH
+            format_error = False
+            for t, block in enumerate(blocks):
+                bad_exponent, samples = lib.decode(block)
+                if bad_exponent and not first <= t <= last:
+                    format_error = True
+                snapshot[16 * t:16 * t + 16] = samples
+            words = [w for block in blocks for w in block]
+            words += [0] * (model.N_CH - len(words))
+        else:
+            split = 0
+            first, last = error_beats(rng, frame_errors[d]) if d in frame_errors else (-1, -1)
+            format_error = False
+            snapshot = [pack(*slots[p][r]) for p in range(m) for r in range(model.N_RX)]
+            snapshot += [rng.getrandbits(32) for _ in range(model.N_CH - len(snapshot))]
+            words = snapshot
+        read_error = first >= 0 or format_error
+        errors += read_error
+        format_errors += format_error
+
+        # Demultiplex with the reference model, and again with the independent one
+        if read_error:
+            values = [(0, 0)] * model.ELEMS
+            info = (0, 0, 0, doppler - 128 if doppler >= 64 else doppler)
+        else:
+            out, info = lib.ddm_demux(m, n_ddm, weak_factor, doppler, snapshot)
+            check_out, check_info, empty = model.ddm_demux(m, n_ddm, weak_factor, doppler, snapshot)
+            if (out, info) != (check_out, check_info):
+                sys.exit(f"snap cases: the two DDM models disagree on {kind} detection {d}, "
+                         f"{info} against {check_info}")
+            values = lib.calibrate(tables, frame["set"], out)
+            if values != model.calibrate(tables, frame["set"], out, 0):
+                sys.exit("snap cases: the two calibration models disagree")
+            best = min(empty)
+            seen["tie"] |= empty.count(best) > 1
+            seen["rotation"].add((m, n_ddm, info[0]))
+            seen["exponent"].add(info[1])
+            seen["weak"].add(info[2])
+            seen["kind"].add(kind)
+        script.append(f"D {cell >> 7} {doppler} {rng.getrandbits(9)} {noise} {first} {last} "
+                      f"{split} {int(read_error)} {int(format_error)} "
+                      f"{info[0]} {info[1]} {info[2]} {info[3]}")
+        script.append("S " + " ".join(f"{w:08x}" for w in words))
+        for n, value in enumerate(values):
+            elements.append(model.pack_element(value, n, int(read_error), noise, info[1]))
+    seen["format"].add((bfp, m, n_ddm))
+    seen["errors"] += errors
+    seen["format_errors"] += format_errors
+    return errors, format_errors
+
+
+def ddm_coverage(seen):
+    """Stop when the DDM frames miss a case that the test claims."""
+    missing = []
+    for m in range(2, 13):
+        for n_ddm in (1, m - 1):
+            if not any(key[1:] == (m, n_ddm) for key in seen["format"]):
+                missing.append(f"M {m} N_ddm {n_ddm}")
+    for m, n_ddm in ((12, 5), (7, 3)):
+        for q0 in range(m):
+            if (m, n_ddm, q0) not in seen["rotation"]:
+                missing.append(f"rotation {q0} at M {m} N_ddm {n_ddm}")
+    if not seen["tie"]:
+        missing.append("a tie of rotations")
+    if seen["weak"] != {0, 1}:
+        missing.append("both weak flags")
+    if not {-16, 5} <= seen["exponent"]:
+        missing.append("exponents -16 and 5")
+    if not ({False, True} <= {key[0] for key in seen["format"]}):
+        missing.append("both cube formats")
+    if not seen["errors"] or not seen["format_errors"]:
+        missing.append("a read error and a format error")
+    if missing:
+        sys.exit("snap cases: DDM frames miss " + ", ".join(missing))
 
 
 def main():
@@ -265,29 +447,50 @@ def main():
 
     apply(table_writes(rng, 0, []) + table_writes(rng, 1, [5, 40, 70]) + ignored_writes(rng))
 
+    seen = {"tie": False, "rotation": set(), "exponent": set(), "weak": set(), "kind": set(),
+            "format": set(), "errors": 0, "format_errors": 0}
     reload_all = False
     for number, frame in enumerate(spec["frames"]):
-        # Tables are undefined after a reset, so both sets are loaded again
-        if reload_all:
+        # Tables are undefined after a reset, so both sets are loaded again. A
+        # frame that starts in the first cycle after the reset has no time for
+        # that, and takes the unit's table arrays, which its reset leaves alone.
+        if frame.get("restart") and not reload_all:
+            sys.exit(f"snap cases: frame {number} restarts without a reset before it")
+        if reload_all and not frame.get("restart"):
             apply(table_writes(rng, 0, [9]) + table_writes(rng, 1, [10, 71]))
-            reload_all = False
+        reload_all = False
         if "reload" in frame:
-            apply(table_writes(rng, frame["reload"], [0, 63, 64], frame.get("extremes", False)))
+            apply(table_writes(rng, frame["reload"], [0, 63, 64], frame.get("extremes", False),
+                               frame.get("map_limit", 0)))
         count = 0 if frame.get("aborted") else frame["count"]
         total = frame.get("total", count)
         drops = frame.get("drops", 0)
         bfp = frame.get("bfp", False)
         n_tx = frame.get("n_tx", 12)
         other = frame.get("other", {})
+        ddm = frame.get("ddm", {})
         script.append(
             f"F {frame['slot']} {frame['set']} {int(frame.get('aborted', False))} {count} "
             f"{total} {drops} {frame.get('bf_ready', 100)} {frame.get('dml_ready', 100)} "
             f"{frame.get('meta_ready', 100)} {frame.get('req_ready', 100)} "
             f"{frame.get('det_gap', 0)} {int(frame.get('unstalled', False))} "
             f"{frame.get('reset_at', 0)} {int(bfp)} {n_tx} {frame.get('next_gap', 20)} "
-            f"{int(other.get('bfp', False))} {other.get('n_tx', 12)} {other.get('at', 0)}")
+            f"{int(other.get('bfp', False))} {other.get('n_tx', 12)} {other.get('at', 0)} "
+            f"{int(bool(ddm))} {ddm.get('n_ddm', 0)} {ddm.get('weak', 0)} "
+            f"{int(frame.get('restart', False))} {int(other.get('ddm', False))} "
+            f"{other.get('n_ddm', 1)}")
         reload_all = "reset_at" in frame
         frame_errors = {int(k): v for k, v in frame.get("errors", {}).items()}
+        if ddm:
+            stats = ddm_frame(rng, lib, tables, frame, count, frame_errors, script, elements, seen)
+            errors += stats[0]
+            format_errors += stats[1]
+            print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} DDM "
+                  f"{'BFP' if bfp else '16-bit'} M {n_tx} N_ddm {ddm['n_ddm']} weak {ddm['weak']}, "
+                  f"{count} detections, {stats[0]} read errors, {stats[1]} format errors"
+                  f"{' reset in traffic' if frame.get('reset_at') else ''}"
+                  f"{' started after a reset' if frame.get('restart') else ''}")
+            continue
         if bfp:
             stats = bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements)
             saturated += stats[0]
@@ -305,7 +508,7 @@ def main():
             first, last = error_beats(rng, frame_errors[d]) if d in frame_errors else (-1, -1)
             errors += d in frame_errors
             script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last} "
-                          f"0 {int(first >= 0)} 0")
+                          f"0 {int(first >= 0)} 0 0 0 0 0")
             if frame.get("extremes"):
                 snapshot = [extreme_word(rng) for _ in range(model.N_CH)]
             else:
@@ -322,11 +525,13 @@ def main():
 
     if saturated == 0:
         sys.exit("snap cases: no element reaches saturation")
+    if seen["format"]:
+        ddm_coverage(seen)
     with open(os.path.join(out_dir, "script.txt"), "w") as f:
         f.write("\n".join(script) + "\n")
     with open(os.path.join(out_dir, "elems.hex"), "w") as f:
         for word in elements:
-            f.write(f"{word:017x}\n")
+            f.write(f"{word:018x}\n")
     if bfp_detections and (format_errors == 0 or crossings == 0):
         sys.exit("snap cases: BFP frames without a format error or a snapshot across 4 KB")
     print(f"snap cases: {len(elements) // model.ELEMS} detections ({bfp_detections} BFP), "

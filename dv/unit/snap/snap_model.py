@@ -1,4 +1,6 @@
-"""Bit-accurate model of snapshot calibration, from its datapath section."""
+"""Bit-accurate models of snapshot calibration and DDM demultiplexing, from the datapath."""
+
+import math
 
 N_RX = 16
 N_CH = 192
@@ -54,11 +56,70 @@ def calibrate(tables, table_set, snapshot, read_error):
     return out
 
 
-def pack_element(value, index, read_error, noise):
-    """mrs_elem_t: value.q, value.i, index, last, read_error, noise from the top."""
+def pack_element(value, index, read_error, noise, exponent=0):
+    """mrs_elem_t: value.q, value.i, index, last, read_error, noise, ddm_exp from the top."""
     mask = (1 << 20) - 1
     word = (value[1] & mask) << 20 | (value[0] & mask)
     word = word << 7 | index
     word = word << 1 | (1 if index == ELEMS - 1 else 0)
     word = word << 1 | read_error
-    return word << 16 | noise
+    word = word << 16 | noise
+    return word << 5 | (exponent & 0x1F)
+
+
+def twiddle(m, k):
+    """W_M[k] with 16 fraction bits."""
+    angle = 2 * math.pi * k / m
+    return round(65536 * math.cos(angle)), round(-65536 * math.sin(angle))
+
+
+def ddm_demux(m, n_ddm, weak_factor, doppler, snapshot):
+    """Demultiplexed channel words, (rotation, exponent, weak, full Doppler index) and the
+    empty-band power of every rotation."""
+    x = [[(signed(snapshot[N_RX * p + r], 16), signed(snapshot[N_RX * p + r] >> 16, 16))
+          for r in range(N_RX)] for p in range(m)]
+
+    # Exact sums across the slots
+    sums = []
+    for q in range(m):
+        row = []
+        for r in range(N_RX):
+            a_i = a_q = 0
+            for p in range(m):
+                w_i, w_q = twiddle(m, p * q % m)
+                a_i += x[p][r][0] * w_i - x[p][r][1] * w_q
+                a_q += x[p][r][0] * w_q + x[p][r][1] * w_i
+            row.append((a_i, a_q))
+        sums.append(row)
+
+    # One shift for the detection, from the largest magnitude
+    magnitude = 0
+    for row in sums:
+        for part in row:
+            for a in part:
+                magnitude |= a if a >= 0 else -a - 1
+    shift = max(magnitude.bit_length() - 14, 0)
+
+    def scale(a):
+        return round_shift(a, shift) if shift else a
+
+    outputs = [[(scale(a_i), scale(a_q)) for a_i, a_q in row] for row in sums]
+    power = [sum(v_i * v_i + v_q * v_q for v_i, v_q in row) for row in outputs]
+
+    # Lowest rotation with the least empty-band power, then the runner-up
+    empty = [sum(power[(c + t) % m] for t in range(n_ddm, m)) for c in range(m)]
+    rotation = min(range(m), key=lambda c: (empty[c], c))
+    second = min(empty[c] for c in range(m) if c != rotation)
+    weak = int(second * 256 <= weak_factor * empty[rotation])
+
+    out = [0] * N_CH
+    for t in range(min(n_ddm, m)):
+        for r in range(N_RX):
+            v_i, v_q = outputs[(rotation + t) % m][r]
+            out[N_RX * t + r] = (v_i & 0xFFFF) | (v_q & 0xFFFF) << 16
+
+    folded = doppler if doppler < 64 else doppler - 128
+    full = folded + 128 * rotation
+    if full >= 64 * m:
+        full -= 128 * m
+    return out, (rotation, shift - 16, weak, full), empty

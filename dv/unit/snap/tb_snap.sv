@@ -24,7 +24,11 @@ module tb_snap;
     int unsigned        split;
     bit                 read_error;
     bit                 format_error;
-    logic        [31:0] snapshot     [N_CH];
+    int unsigned        rotation;
+    int                 exponent;
+    bit                 weak_rotation;
+    int                 doppler_full;
+    logic        [31:0] snapshot      [N_CH];
   endclass
 
   class write_c;
@@ -54,8 +58,19 @@ module tb_snap;
     bit          other_bfp;
     int unsigned other_n_tx;
     int unsigned other_at;
-    write_c      writes     [$];
-    det_c        dets       [$];
+    bit          ddm;
+    int unsigned n_ddm;
+    int unsigned ddm_weak;
+    bit          restart;
+    bit          other_ddm;
+    int unsigned other_n_ddm;
+    write_c      writes      [$];
+    det_c        dets        [$];
+
+    // MIMO mode and its settings
+    function automatic string mode();
+      return ddm ? $sformatf("DDM M %0d N_ddm %0d weak %0d", n_tx, n_ddm, ddm_weak) : "TDM";
+    endfunction
 
     // Beats of one snapshot read: whole groups of four blocks in BFP
     function automatic int unsigned beats();
@@ -163,7 +178,7 @@ module tb_snap;
         frame = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.slot,
           frame.table_set,
           frame.aborted,
@@ -182,7 +197,13 @@ module tb_snap;
           frame.next_gap,
           frame.other_bfp,
           frame.other_n_tx,
-          frame.other_at
+          frame.other_at,
+          frame.ddm,
+          frame.n_ddm,
+          frame.ddm_weak,
+          frame.restart,
+          frame.other_ddm,
+          frame.other_n_ddm
         );
         frame.writes = pending;
         pending.delete();
@@ -191,7 +212,7 @@ module tb_snap;
         entry = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
           entry.range,
           entry.doppler,
           entry.snr,
@@ -200,7 +221,11 @@ module tb_snap;
           entry.err_last,
           entry.split,
           entry.read_error,
-          entry.format_error
+          entry.format_error,
+          entry.rotation,
+          entry.exponent,
+          entry.weak_rotation,
+          entry.doppler_full
         );
         frame.dets.push_back(entry);
       end else if (kind == "S") begin
@@ -249,42 +274,37 @@ module tb_snap;
     foreach (frames[f]) begin
       automatic frame_c frame = frames[f];
 
-      // Load the tables named before this frame
-      foreach (frame.writes[i]) begin
-        tbl.wr    <= 1'b1;
-        tbl.id    <= TBL_ID_W'(frame.writes[i].table_id);
-        tbl.set   <= frame.writes[i].table_set[0];
-        tbl.index <= TBL_INDEX_W'(frame.writes[i].index);
-        tbl.data  <= frame.writes[i].data;
-        @(posedge clk);
-      end
-      tbl.wr                        <= 1'b0;
+      // A frame that follows a reset was started by it
+      if (!frame.restart) begin
+        // Load the tables named before this frame
+        foreach (frame.writes[i]) begin
+          tbl.wr    <= 1'b1;
+          tbl.id    <= TBL_ID_W'(frame.writes[i].table_id);
+          tbl.set   <= frame.writes[i].table_set[0];
+          tbl.index <= TBL_INDEX_W'(frame.writes[i].index);
+          tbl.data  <= frame.writes[i].data;
+          @(posedge clk);
+        end
+        tbl.wr <= 1'b0;
 
-      // Start the angle stage of the frame
-      cfg.ctx[frame.slot].table_set <= frame.table_set[0];
-      cfg.ctx[frame.slot].cube_bfp  <= frame.bfp;
-      cfg.ctx[frame.slot].n_tx      <= 4'(frame.n_tx);
-      @(posedge clk);
-      frame_index = f;
-      frame_ended = 1'b0;
-      req_count   = 0;
-      angle_stage.start   <= 1'b1;
-      angle_stage.frame   <= FRAME_W'(f);
-      angle_stage.slot    <= frame.slot[0];
-      angle_stage.aborted <= frame.aborted;
-      @(posedge clk);
-      angle_stage.start <= 1'b0;
-      frame_active = 1'b1;
+        // Start the angle stage of the frame
+        set_context(frame);
+        @(posedge clk);
+        begin_frame(f);
+        @(posedge clk);
+        angle_stage.start <= 1'b0;
+        frame_active = 1'b1;
+      end
       $display(
-        "tb_snap: frame %0d starts, slot %0d, table set %0d, %s, %0d beats, %0d detections, aborted %0b",
-        f, frame.slot, frame.table_set, frame.bfp ? "BFP" : "16-bit", frame.beats(),
+        "tb_snap: frame %0d starts, slot %0d, table set %0d, %s %s, %0d beats, %0d detections, aborted %0b",
+        f, frame.slot, frame.table_set, frame.mode(), frame.bfp ? "BFP" : "16-bit", frame.beats(),
         frame.dets.size(), frame.aborted);
       if (frame.reset_at != 0) begin
         repeat (frame.reset_at) @(posedge clk);
         if (frame_ended) begin
           fail("frame ended before its reset");
         end
-        reset_in_traffic(frame);
+        reset_in_traffic(f);
       end else begin
         // The next frame may take the other slot's context while this one runs
         for (int unsigned n = 1; !frame_ended; n++) begin
@@ -292,22 +312,52 @@ module tb_snap;
           if (n == frame.other_at) begin
             cfg.ctx[!frame.slot[0]].cube_bfp <= frame.other_bfp;
             cfg.ctx[!frame.slot[0]].n_tx     <= 4'(frame.other_n_tx);
+            cfg.ctx[!frame.slot[0]].ddm      <= frame.other_ddm;
+            cfg.ctx[!frame.slot[0]].n_ddm    <= 4'(frame.other_n_ddm);
           end
         end
       end
-      frame_active = 1'b0;
-      repeat (frame.next_gap) @(posedge clk);
+      if (!(frame.reset_at != 0 && f + 1 < frames.size() && frames[f+1].restart)) begin
+        frame_active = 1'b0;
+        repeat (frame.next_gap) @(posedge clk);
+      end
     end
     finish();
   end
 
-  // Reset in mid-frame, then drop the rest of the frame
-  task automatic reset_in_traffic(frame_c frame);
+  // Frame context in the slot of the frame
+  task automatic set_context(frame_c frame);
+    cfg.ctx[frame.slot].table_set <= frame.table_set[0];
+    cfg.ctx[frame.slot].cube_bfp  <= frame.bfp;
+    cfg.ctx[frame.slot].n_tx      <= 4'(frame.n_tx);
+    cfg.ctx[frame.slot].ddm       <= frame.ddm;
+    cfg.ctx[frame.slot].n_ddm     <= 4'(frame.n_ddm);
+    cfg.ctx[frame.slot].ddm_weak  <= DDM_WEAK_W'(frame.ddm_weak);
+  endtask
+
+  // Angle stage start, in the cycle after the next edge
+  task automatic begin_frame(int unsigned f);
+    frame_index = f;
+    frame_ended = 1'b0;
+    req_count   = 0;
+    angle_stage.start   <= 1'b1;
+    angle_stage.frame   <= FRAME_W'(f);
+    angle_stage.slot    <= frames[f].slot[0];
+    angle_stage.aborted <= frames[f].aborted;
+  endtask
+
+  // Reset in mid-frame, then drop the rest of the frame. A frame marked to
+  // restart gets its first list entry on the link during the reset, and its
+  // angle stage starts in the first cycle after it.
+  task automatic reset_in_traffic(int unsigned f);
+    automatic frame_c frame = frames[f];
+    automatic bit restart = (f + 1 < frames.size()) && frames[f+1].restart;
     rst_n <= 1'b0;
     @(posedge clk);
     $display("tb_snap: reset at cycle %0d with %0d reads outstanding, %0d of %0d elements taken",
              cycle, outstanding, bf_count - elems_before, frame.dets.size() * ELEMS);
     reads.delete();
+    landed_cycle.delete();
     outstanding         = 0;
     outstanding_max     = 0;
     reserved_max        = 0;
@@ -318,9 +368,24 @@ module tb_snap;
     read_error_events   = read_errors_sent;
     format_error_events = format_errors_sent;
     meta_cycle.delete();
+    if (restart) begin
+      set_context(frames[f+1]);
+      frame_index = f + 1;
+      req_count   = 0;
+      preload     = 1'b1;
+    end
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
-    frame_ended = 1'b1;
+    if (restart) begin
+      begin_frame(f + 1);
+      @(posedge clk);
+      angle_stage.start <= 1'b0;
+      preload = 1'b0;
+      $display("tb_snap: frame %0d starts in the first cycle after the reset, list entry waiting",
+               f + 1);
+    end else begin
+      frame_ended = 1'b1;
+    end
   endtask
 
   // List stream: entries in order, then the end marker
@@ -331,14 +396,33 @@ module tb_snap;
   assign det.valid = det_valid;
   assign det.data  = det_data;
 
+  bit preload;
+
   always @(posedge clk) begin
     automatic int unsigned next = det_sent;
-    automatic frame_c frame;
-    if (!rst_n || !frame_active) begin
+    automatic frame_c frame = frames[frame_index];
+    if (!rst_n && det.ready) begin
+      fail("list ready in reset");
+    end
+    if (!frame_active) begin
       det_valid <= 1'b0;
       det_sent  <= 0;
+    end else if (!rst_n) begin
+      // Offer the first entry of a frame that starts right after the reset
+      det_valid <= preload;
+      det_sent  <= 0;
+      det_data  <= '0;
+      if (frame.dets.size() == 0) begin
+        det_data.is_end <= 1'b1;
+        det_data.total  <= DET_CNT_W'(frame.total);
+        det_data.drops  <= DET_CNT_W'(frame.drops);
+      end else begin
+        det_data.det.range   <= RANGE_W'(frame.dets[0].range);
+        det_data.det.doppler <= DOPPLER_W'(frame.dets[0].doppler);
+        det_data.det.snr     <= SNR_W'(frame.dets[0].snr);
+        det_data.det.noise   <= NCI_W'(frame.dets[0].noise);
+      end
     end else begin
-      frame = frames[frame_index];
       if (det_valid && det.ready) begin
         next++;
       end
@@ -366,6 +450,7 @@ module tb_snap;
 
   // Memory: requests in order, data after 80 to 120 cycles, never stalled
   read_c       reads              [$];
+  int unsigned landed_cycle       [$];
   int unsigned req_count;
   int unsigned beat;
   int unsigned outstanding;
@@ -443,6 +528,7 @@ module tb_snap;
       snap_rd.data_last  <= beat == beats - 1;
       if (beat == beats - 1) begin
         void'(reads.pop_front());
+        landed_cycle.push_back(cycle);
         outstanding--;
         read_errors_sent += rd.det.read_error;
         format_errors_sent += rd.det.format_error;
@@ -525,7 +611,7 @@ module tb_snap;
       fail($sformatf("%s element %0d beyond the frame", name, n));
     end else if (got !== want) begin
       fail($sformatf(
-           "%s element %0d: index %0d value (%0d, %0d) error %0b noise %h last %0b, expected index %0d value (%0d, %0d) error %0b noise %h last %0b",
+           "%s element %0d: index %0d value (%0d, %0d) error %0b noise %h last %0b exponent %0d, expected index %0d value (%0d, %0d) error %0b noise %h last %0b exponent %0d",
            name,
            n,
            got.index,
@@ -538,6 +624,9 @@ module tb_snap;
            got.read_error,
            got.noise,
            got.last,
+           int'($signed(
+             got.ddm_exp
+           )),
            want.index,
            int'($signed(
              want.value.i
@@ -547,7 +636,10 @@ module tb_snap;
            )),
            want.read_error,
            want.noise,
-           want.last
+           want.last,
+           int'($signed(
+             want.ddm_exp
+           ))
            ));
     end
   endfunction
@@ -558,19 +650,44 @@ module tb_snap;
     want = '0;
     if (meta_count < frame.dets.size()) begin
       det_c entry = frame.dets[meta_count];
-      want.det.range    = RANGE_W'(entry.range);
-      want.det.doppler  = DOPPLER_W'(entry.doppler);
-      want.det.snr      = SNR_W'(entry.snr);
-      want.det.noise    = NCI_W'(entry.noise);
-      want.read_error   = entry.read_error;
-      want.format_error = entry.format_error;
+      want.det.range         = RANGE_W'(entry.range);
+      want.det.doppler       = DOPPLER_W'(entry.doppler);
+      want.det.snr           = SNR_W'(entry.snr);
+      want.det.noise         = NCI_W'(entry.noise);
+      want.read_error        = entry.read_error;
+      want.format_error      = entry.format_error;
+      want.ddm.rotation      = TX_W'(entry.rotation);
+      want.ddm.exp           = DDM_EXP_W'(entry.exponent);
+      want.ddm.weak_rotation = entry.weak_rotation;
+      want.ddm.doppler_full  = DOPPLER_FULL_W'(entry.doppler_full);
       meta_cycle.push_back(cycle);
     end else begin
       want.is_end = 1'b1;
       want.total  = DET_CNT_W'(frame.total);
       want.drops  = DET_CNT_W'(frame.drops);
     end
-    if (got !== want) begin
+    if (got.ddm !== want.ddm) begin
+      fail($sformatf(
+           "meta %0d: rotation %0d exponent %0d weak %0b Doppler %0d, expected rotation %0d exponent %0d weak %0b Doppler %0d",
+           meta_count,
+           got.ddm.rotation,
+           int'($signed(
+             got.ddm.exp
+           )),
+           got.ddm.weak_rotation,
+           int'($signed(
+             got.ddm.doppler_full
+           )),
+           want.ddm.rotation,
+           int'($signed(
+             want.ddm.exp
+           )),
+           want.ddm.weak_rotation,
+           int'($signed(
+             want.ddm.doppler_full
+           ))
+           ));
+    end else if (got !== want) begin
       fail($sformatf(
            "meta %0d: end %0b cell (%0d, %0d) snr %0d noise %h error %0b format %0b total %0d drops %0d, expected end %0b cell (%0d, %0d) snr %0d noise %h error %0b format %0b total %0d drops %0d",
            meta_count,
@@ -615,10 +732,13 @@ module tb_snap;
       frame_index, cycle, frame.dets.size(), outstanding_max, reserved_max);
     if (frame.unstalled && meta_cycle.size() > 1) begin
       period = real'(meta_cycle[$] - meta_cycle[0]) / real'(meta_cycle.size() - 1);
-      $display("tb_snap: %0.1f cycles per detection with every consumer ready", period);
+      $display("tb_snap: %s%0.1f cycles per detection with every consumer ready",
+               frame.ddm ? $sformatf("DDM M %0d: ", frame.n_tx) : "", period);
       if (period > PERIOD_LIMIT) begin
         fail($sformatf("throughput %0.1f cycles per detection", period));
       end
+      $display("tb_snap: first detection took %0d cycles from its last beat to its meta entry",
+               meta_cycle[0] - landed_cycle[0]);
     end
     if (frame.dets.size() >= 2 * SLOTS && (outstanding_max != SLOTS || reserved_max != SLOTS)) begin
       fail($sformatf(
@@ -629,6 +749,7 @@ module tb_snap;
            ));
     end
     meta_cycle.delete();
+    landed_cycle.delete();
     outstanding_max = 0;
     reserved_max    = 0;
   endfunction

@@ -20,7 +20,8 @@ $(SNAP_SIM): $(SNAP_SRCS) dv/unit/snap/unit.mk
 	@mkdir -p $(SNAP_BUILD)
 	$(VERILATOR) $(VL_SIM) --top-module tb_snap -Mdir $(SNAP_BUILD)/obj $(SNAP_SRCS)
 
-# Expected BFP elements come from the reference model's decoder and calibration
+# Expected elements come from the reference model's BFP decoder, DDM
+# demultiplexer and calibration
 $(SNAP_BUILD)/vectors/script.txt: dv/tests/cases/snap.json $(SNAP_GEN) $(SNAP_LIB)
 	@echo "== snap: frames and expected elements"
 	$(PYTHON) dv/unit/snap/snap_cases.py $< $(SNAP_BUILD)/vectors $(SNAP_LIB)
