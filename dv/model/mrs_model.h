@@ -65,7 +65,7 @@ extern "C" {
 
 /* Pending configuration; word i of a configuration image is register 0x100 + 4 i */
 #define MRS_REG_CFG_BASE 0x100
-#define MRS_CFG_WORDS 25
+#define MRS_CFG_WORDS 28
 #define MRS_CFG_N_TX 0
 #define MRS_CFG_N_LOOP 1
 #define MRS_CFG_N_SAMP 2
@@ -91,6 +91,9 @@ extern "C" {
 #define MRS_CFG_DC_BASE1_LO 22
 #define MRS_CFG_DC_BASE1_HI 23
 #define MRS_CFG_CUBE_FORMAT 24
+#define MRS_CFG_MIMO_MODE 25
+#define MRS_CFG_N_DDM 26
+#define MRS_CFG_DDM_WEAK 27
 
 /* Tables */
 #define MRS_TBL_RANGE_WINDOW 0
@@ -192,6 +195,11 @@ void mrs_ddm_demux(uint32_t m, uint32_t n_ddm, uint32_t weak_factor, uint32_t do
 uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
                 uint32_t noise);
 
+/* Coarse beamformer of a row with the DDM exponent e_d of its detection (0 in TDM,
+   where it equals mrs_bf) */
+uint64_t mrs_bf_ddm(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_q,
+                    uint32_t noise, int32_t ddm_exp);
+
 /*
  * Single-target DML over the azimuth row (elements 0 to 63). requests is the
  * number of two-target requests the frame has made before this detection. products receives r_s for
@@ -202,6 +210,12 @@ uint64_t mrs_bf(const uint32_t *cfg, const int32_t *elem_i, const int32_t *elem_
 uint64_t mrs_dml1(const uint32_t *cfg, const uint32_t *direction, const int32_t *row_i,
                   const int32_t *row_q, uint32_t noise, uint32_t read_error, uint32_t requests,
                   int64_t *products, int64_t *scalars);
+
+/* DML1 with the DDM exponent e_d of the detection in the noise term of the residual
+   test (0 in TDM, where it equals mrs_dml1) */
+uint64_t mrs_dml1_ddm(const uint32_t *cfg, const uint32_t *direction, const int32_t *row_i,
+                      const int32_t *row_q, uint32_t noise, uint32_t read_error,
+                      uint32_t requests, int64_t *products, int64_t *scalars, int32_t ddm_exp);
 
 /* Two-target DML over the products of one request; returns mrs_dml2_res_t */
 uint64_t mrs_dml2(const uint32_t *cfg, const uint32_t *pair, const int64_t *products,
@@ -219,6 +233,19 @@ void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t 
                      uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
                      uint32_t *words, uint32_t format_error);
 
+/* Record and summary of a DDM frame. ddm holds the demultiplexer result as info of
+   mrs_ddm_demux (rotation, exponent, weak flag, full Doppler index), packed as given
+   into bits 171:160, 179:176, 188:184 and record flag 7, so pass the result of a failed
+   read (0, 0, 0, d_s) for a read or format error. The summary sets flag 9 when ddm is 1.
+   The other fields are those of mrs_pcw_record and mrs_pcw_summary. */
+void mrs_pcw_record_ddm(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
+                        uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
+                        uint32_t format_error, const int32_t *ddm);
+void mrs_pcw_summary_ddm(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                         uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                         uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                         uint32_t *words, uint32_t format_error, uint32_t ddm);
+
 /*
  * BFP block of 16 receivers in MRS_BFP_BLOCK_WORDS words, with bit n of the 32-byte
  * beat in bit n % 32 of word n / 32. The decoder returns 1 for a format error
@@ -229,11 +256,15 @@ int mrs_bfp_decode(const uint32_t *block, int16_t *i, int16_t *q);
 
 /*
  * Block model. Calls follow the order of events at the ports: an APB access when
- * it completes, a stream beat when it is accepted. An access that completes in
- * the cycle of a frame admission is judged on the state before the admission,
- * so pass it ahead of the beat. The exception is a commit that finds the set
- * not armed, which goes after the beat because it arms the set for the
- * following admission.
+ * it completes, a stream beat when it is accepted, and mrs_model_frame_done when
+ * the write response of a summary returns. An access that completes in the cycle
+ * of a frame admission is judged on the state before the admission, so pass it
+ * ahead of the beat. The exception is a commit that finds the set not armed,
+ * which goes after the beat because it arms the set for the following admission.
+ *
+ * A frame start is admitted only when the slot of its frame n is free, which is
+ * when frame n - 2 is done. Until then the model holds the frame start and the
+ * beats accepted behind it, and a commit in that time arms the set for frame n.
  */
 typedef struct mrs_model mrs_model;
 
@@ -250,7 +281,16 @@ int mrs_model_apb_read(mrs_model *model, uint32_t addr, uint32_t *data);
 /* Accepted stream beat */
 void mrs_model_stream_beat(mrs_model *model, uint64_t data, uint32_t user, uint32_t last);
 
-/* Summary response of frame returned, so its table set is released */
+/*
+ * Frame done: call it when the write response (OKAY or error) of the frame's
+ * summary returns, after the APB access that completes in the same cycle. It
+ * releases the frame's table set and slot. A frame start waiting for that slot
+ * is admitted inside this call with the set armed at that moment, and the beats
+ * held behind it are judged. The block admits that frame a few cycles after the
+ * response, so a commit that completes in between is given to the waiting frame
+ * by the block and to the next frame by the model. Without this call the model
+ * admits no frame after the second.
+ */
 void mrs_model_frame_done(mrs_model *model, uint32_t frame);
 
 /* Memory answers accesses in [lo, hi) with an error; kind 1 reads, 2 writes, 3 both */
@@ -272,7 +312,8 @@ void mrs_model_mem_read(mrs_model *model, uint64_t addr, uint8_t *data, uint64_t
 uint32_t mrs_model_entry_count(const mrs_model *model);
 int mrs_model_entry(const mrs_model *model, uint32_t index, uint32_t *words);
 
-/* Frames admitted since the last reset, and two-target requests of a frame */
+/* Frames admitted since the last reset (a waiting frame start is not counted), and
+   two-target requests of a frame */
 uint32_t mrs_model_frame_count(const mrs_model *model);
 uint32_t mrs_model_frame_requests(const mrs_model *model, uint32_t frame);
 
