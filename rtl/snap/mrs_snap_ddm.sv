@@ -301,7 +301,7 @@ module mrs_snap_ddm
   );
 
   always_ff @(posedge clk) begin
-    if (row_we) begin
+    if (row_we && (row_we_index < ROW_W'(N_TX_MAX))) begin
       row_shift_q[row_we_half][row_we_index] <= row_shift;
     end
     if (summed) begin

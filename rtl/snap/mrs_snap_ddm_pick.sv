@@ -81,7 +81,7 @@ module mrs_snap_ddm_pick
 
   // Keep the power of each band
   always_ff @(posedge clk) begin
-    if (power_valid) begin
+    if (power_valid && (power_row < ROW_W'(N_TX_MAX))) begin
       power_q[power_row] <= power_value;
     end
   end
