@@ -70,6 +70,9 @@ foreach variable {SYNTH_LIBS SYNTH_LEFS DONT_USE_CELLS SYNTH_SDC} {
 }
 file mkdir $out_dir
 
+# gatesyn writes its notes to standard error, which make logs here
+set log_path $out_dir/synth.log
+
 # Find the units that the top instantiates
 set units {}
 set channel [open $top_source]
@@ -166,6 +169,7 @@ set estimate [read_report $out_dir/estimate.rpt]
 set short [open $out_dir/paths_short.rpt w]
 puts $short [format "%9s  %5s  %s" slack cells "module: start -> end: cells by kind"]
 set estimate_slack ""
+set estimate_path ""
 set module $top
 set path ""
 foreach line [concat [split $estimate "\n"] {{}}] {
@@ -194,6 +198,7 @@ foreach line [concat [split $estimate "\n"] {{}}] {
                     ([string first / $start] >= 0 || [string first / $end] >= 0)}]
     if {!$glue && ($estimate_slack eq "" || $slack < $estimate_slack)} {
       set estimate_slack $slack
+      set estimate_path "$start -> $end"
     }
     puts $short [format "%9.1f  %5d  %s: %s -> %s: %s%s" $slack $length $module \
       $start $end [join $counts ", "] [expr {$glue ? " (outside the unit)" : ""}]]
@@ -205,6 +210,66 @@ if {$estimate_slack eq ""} {
   fail "no path with a slack in $out_dir/estimate.rpt"
 }
 
+# Read gatesyn's own verdict (FLOW-040) and latest path (FLOW-046) back from
+# the log. It can be lower than the estimate's paths, as it also times the
+# whole design again with the estimate's wires. The notes pass through tee, so
+# wait a little for them to reach the file.
+proc last_note {log_path code} {
+  set found ""
+  if {[file exists $log_path]} {
+    set channel [open $log_path]
+    foreach line [split [read $channel] "\n"] {
+      if {[string first "\[$code\]" $line] >= 0} {
+        set found $line
+      }
+    }
+    close $channel
+  }
+  return $found
+}
+
+set verdict ""
+for {set waited 0} {$waited < 60} {incr waited} {
+  set verdict [last_note $log_path FLOW-040]
+  if {$verdict ne ""} {
+    break
+  }
+  after 1000
+}
+if {$verdict eq ""} {
+  fail "no FLOW-040 note in $log_path; run through make, which logs standard error there"
+}
+if {[regexp {the clock of [0-9]+ ps is missed by ([0-9.]+) ps} $verdict -> miss]} {
+  set tool_slack [expr {-$miss}]
+} elseif {[regexp {the clock of [0-9]+ ps is met with ([0-9.]+) ps to spare} $verdict -> spare]} {
+  set tool_slack $spare
+} else {
+  fail "FLOW-040 gives no slack of one clock: $verdict"
+}
+set latest [last_note $log_path FLOW-046]
+if {![regexp {the latest path runs from (\S+) to ([^,;[:space:]]+)} $latest -> start end]} {
+  fail "no latest path in the FLOW-046 note of $log_path"
+}
+set start [point_name $start]
+set end [point_name $end]
+set tool_path "$start -> $end"
+if {$unit ne $top && [outside $start] && [outside $end]} {
+  append tool_path " (outside the unit)"
+}
+
+# Report the worse of the two figures, so that a run met by the estimate alone
+# does not pass for met
+if {$tool_slack < $estimate_slack} {
+  set result_slack $tool_slack
+  set result_path $tool_path
+  set result_source "gatesyn's summary (FLOW-040)"
+} else {
+  set result_slack $estimate_slack
+  set result_path $estimate_path
+  set result_source "layout estimate"
+}
+set verdict_word [expr {$result_slack < 0 ? "missed" : "met"}]
+
 # Summary
 set summary [open $out_dir/summary.txt w]
 puts $summary "design                          $unit"
@@ -213,13 +278,21 @@ puts $summary "cells                           $cells"
 puts $summary "registers                       $registers"
 puts $summary "RAM macros                      $macros"
 puts $summary "area (um2)                      $area"
-puts $summary "worst setup slack (ps)          $estimate_slack"
+puts $summary "worst setup slack (ps)          $result_slack"
+puts $summary "clock                           $verdict_word"
+puts $summary "worst path                      $result_path"
+puts $summary "estimate slack (ps)             $estimate_slack"
+puts $summary "estimate path                   $estimate_path"
+puts $summary "FLOW-040 slack (ps)             $tool_slack"
+puts $summary "FLOW-046 path                   $tool_path"
 puts $summary "netlist worst slack (ps)        $worst"
 puts $summary "netlist total negative (ps)     $total"
 puts $summary "netlist failing endpoints       $failing"
 close $summary
 
 note "$unit: $cells cells, $registers registers, $macros RAM macros, area $area um2"
-note "$unit: worst setup slack $estimate_slack ps (layout estimate)"
+note "$unit: layout estimate $estimate_slack ps, $estimate_path"
+note "$unit: FLOW-040 $tool_slack ps, FLOW-046 $tool_path"
+note "$unit: worst setup slack $result_slack ps, clock $verdict_word (by $result_source)"
 note "$unit: netlist before buffering: worst $worst ps, $failing failing endpoints"
 note "$unit: reports in $out_dir"
