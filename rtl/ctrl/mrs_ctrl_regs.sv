@@ -92,6 +92,41 @@ module mrs_ctrl_regs
     endcase
   endfunction
 
+  // Address classes that the write checks need
+  typedef struct packed {
+    logic mapped;
+    logic read_only;
+    logic in_pending;
+    logic ring_setup;
+  } access_kind_t;
+
+  // Classify a word address
+  function automatic access_kind_t classify(input mrs_reg_addr_t word);
+    access_kind_t kind;
+    kind = '0;
+    kind.mapped = 1'b1;
+    kind.in_pending = (word >= REG_N_TX) && (word <= REG_DDM_WEAK);
+    kind.ring_setup = (word == REG_RING_BASE_LO) || (word == REG_RING_BASE_HI) ||
+                      (word == REG_RING_SIZE);
+    case (word)
+      REG_ID, REG_STATUS, REG_FRAME_NEXT, REG_RING_HEAD, REG_CNT_FORMAT_ERRORS: begin
+        kind.read_only = 1'b1;
+      end
+      REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_STATUS, REG_COAL_COUNT,
+          REG_COAL_TIMEOUT, REG_RING_BASE_LO, REG_RING_BASE_HI, REG_RING_SIZE, REG_RING_TAIL,
+          REG_TBL_SEL, REG_TBL_INDEX, REG_TBL_DATA, REG_CLIP_FLAGS:
+      ;
+      default: begin
+        if (word >= REG_CNT_FIRST && word < REG_CNT_FIRST + REG_ADDR_W'(CNT_RUN)) begin
+          kind.read_only = 1'b1;
+        end else if (!kind.in_pending) begin
+          kind.mapped = 1'b0;
+        end
+      end
+    endcase
+    return kind;
+  endfunction
+
   // Stored registers
   mrs_cfg_t                                   pending_q;
   logic                                       armed_q;
@@ -112,6 +147,13 @@ module mrs_ctrl_regs
   logic                                       pslverr_q;
   logic          [                      31:0] prdata_q;
 
+  // Request copy
+  mrs_reg_addr_t                              addr_q;
+  access_kind_t                               kind_q;
+  logic                                       pwrite_q;
+  logic          [                      31:0] pwdata_q;
+  logic          [                       3:0] pstrb_q;
+
   // Access decode
   mrs_reg_addr_t                              addr;
   logic          [           CNT_INDEX_W-1:0] counter_index;
@@ -121,10 +163,6 @@ module mrs_ctrl_regs
   logic          [                      31:0] byte_mask;
   logic          [                      31:0] read_view;
   logic          [                      31:0] merged;
-  logic                                       mapped;
-  logic                                       read_only;
-  logic                                       in_pending;
-  logic                                       is_ring_setup;
   logic                                       commit;
   logic                                       geometry_ok;
   logic                                       ddm_ok;
@@ -134,12 +172,25 @@ module mrs_ctrl_regs
   logic                                       refused;
   logic                                       write_ok;
 
-  assign addr = apb.paddr[APB_ADDR_W-1:2];
+  // Copy the request in every cycle with PSEL high. The copy has no reset
+  // because a setup cycle in reset must still reach the first cycle after it.
+  always_ff @(posedge clk) begin
+    if (apb.psel) begin
+      addr_q   <= apb.paddr[APB_ADDR_W-1:2];
+      kind_q   <= classify(apb.paddr[APB_ADDR_W-1:2]);
+      pwrite_q <= apb.pwrite;
+      pwdata_q <= apb.pwdata;
+      pstrb_q  <= apb.pstrb;
+    end
+  end
+
+  assign addr = addr_q;
   assign counter_index = CNT_INDEX_W'(addr - REG_CNT_FIRST);
+
   // Decide each transfer in its first access cycle and answer in the second
   assign decide = apb.psel && apb.penable && !pready_q && rst_n;
-  assign write = decide && apb.pwrite;
-  assign byte_mask = {{8{apb.pstrb[3]}}, {8{apb.pstrb[2]}}, {8{apb.pstrb[1]}}, {8{apb.pstrb[0]}}};
+  assign write = decide && pwrite_q;
+  assign byte_mask = {{8{pstrb_q[3]}}, {8{pstrb_q[2]}}, {8{pstrb_q[1]}}, {8{pstrb_q[0]}}};
 
   // Select the addressed counter, zero beyond the last one
   always_comb begin
@@ -154,56 +205,41 @@ module mrs_ctrl_regs
   // Read view of the addressed register
   always_comb begin
     read_view = '0;
-    mapped    = 1'b1;
-    read_only = 1'b0;
     case (addr)
-      REG_ID: begin
-        read_view = BLOCK_ID;
-        read_only = 1'b1;
-      end
-      REG_CTRL:           read_view[CTRL_ANGLE_HOLD] = angle_hold_q;
+      REG_ID:                read_view = BLOCK_ID;
+      REG_CTRL:              read_view[CTRL_ANGLE_HOLD] = angle_hold_q;
       REG_STATUS: begin
         read_view                = status_flags;
         read_view[ST_CONFIGURED] = configured_q;
         read_view[ST_ARMED]      = armed_q;
-        read_only                = 1'b1;
       end
-      REG_IRQ_STATUS:     read_view[IRQ_W-1:0] = irq_status;
-      REG_IRQ_ENABLE:     read_view[IRQ_W-1:0] = irq_enable_q;
-      REG_ERR_STATUS:     read_view[ERR_W-1:0] = err_status;
-      REG_FRAME_NEXT: begin
-        read_view[FRAME_W-1:0] = frame_next;
-        read_only              = 1'b1;
-      end
-      REG_COAL_COUNT:     read_view[15:0] = coal_count_q;
-      REG_COAL_TIMEOUT:   read_view[23:0] = coal_timeout_q;
-      REG_RING_BASE_LO:   read_view[31:RING_BASE_LSB] = ring_base_q[31:RING_BASE_LSB];
-      REG_RING_BASE_HI:   read_view[AXI_ADDR_W-33:0] = ring_base_q[AXI_ADDR_W-1:32];
-      REG_RING_SIZE:      read_view[4:0] = ring_size_q;
-      REG_RING_HEAD: begin
-        read_view = ring_head;
-        read_only = 1'b1;
-      end
-      REG_RING_TAIL:      read_view = ring_tail_q;
+      REG_IRQ_STATUS:        read_view[IRQ_W-1:0] = irq_status;
+      REG_IRQ_ENABLE:        read_view[IRQ_W-1:0] = irq_enable_q;
+      REG_ERR_STATUS:        read_view[ERR_W-1:0] = err_status;
+      REG_FRAME_NEXT:        read_view[FRAME_W-1:0] = frame_next;
+      REG_COAL_COUNT:        read_view[15:0] = coal_count_q;
+      REG_COAL_TIMEOUT:      read_view[23:0] = coal_timeout_q;
+      REG_RING_BASE_LO:      read_view[31:RING_BASE_LSB] = ring_base_q[31:RING_BASE_LSB];
+      REG_RING_BASE_HI:      read_view[AXI_ADDR_W-33:0] = ring_base_q[AXI_ADDR_W-1:32];
+      REG_RING_SIZE:         read_view[4:0] = ring_size_q;
+      REG_RING_HEAD:         read_view = ring_head;
+      REG_RING_TAIL:         read_view = ring_tail_q;
       REG_TBL_SEL: begin
         read_view[TBL_ID_W-1:0] = tbl_id_q;
         read_view[TBL_SEL_SET]  = tbl_set_q;
       end
-      REG_TBL_INDEX:      read_view[TBL_INDEX_W-1:0] = tbl_index_q;
-      REG_TBL_DATA:       read_view = '0;
-      REG_CLIP_FLAGS:     read_view[N_RX-1:0] = clip_flags;
-      REG_CNT_FORMAT_ERRORS: begin
-        read_view = counters[CNT_FORMAT_ERRORS];
-        read_only = 1'b1;
-      end
-      REG_N_TX:           read_view[3:0] = pending_q.n_tx;
-      REG_N_LOOP:         read_view[7:0] = pending_q.n_loop;
-      REG_N_SAMP:         read_view[8:0] = pending_q.n_samp;
-      REG_N_RANGE:        read_view[8:0] = pending_q.n_range;
-      REG_RECIP_NS:       read_view[15:0] = pending_q.recip_ns;
-      REG_RANGE_SHIFT:    read_view[7:0] = pending_q.range_shift;
-      REG_DOPPLER_SHIFT:  read_view[6:0] = pending_q.doppler_shift;
-      REG_TABLE_SET:      read_view[0] = pending_q.table_set;
+      REG_TBL_INDEX:         read_view[TBL_INDEX_W-1:0] = tbl_index_q;
+      REG_TBL_DATA:          read_view = '0;
+      REG_CLIP_FLAGS:        read_view[N_RX-1:0] = clip_flags;
+      REG_CNT_FORMAT_ERRORS: read_view = counters[CNT_FORMAT_ERRORS];
+      REG_N_TX:              read_view[3:0] = pending_q.n_tx;
+      REG_N_LOOP:            read_view[7:0] = pending_q.n_loop;
+      REG_N_SAMP:            read_view[8:0] = pending_q.n_samp;
+      REG_N_RANGE:           read_view[8:0] = pending_q.n_range;
+      REG_RECIP_NS:          read_view[15:0] = pending_q.recip_ns;
+      REG_RANGE_SHIFT:       read_view[7:0] = pending_q.range_shift;
+      REG_DOPPLER_SHIFT:     read_view[6:0] = pending_q.doppler_shift;
+      REG_TABLE_SET:         read_view[0] = pending_q.table_set;
       REG_CFAR_CTRL: begin
         read_view[0]     = pending_q.cfar_os;
         read_view[5:4]   = pending_q.cfar_guard_range;
@@ -212,46 +248,40 @@ module mrs_ctrl_regs
         read_view[19:16] = pending_q.cfar_train_doppler;
         read_view[28:24] = pending_q.cfar_os_k;
       end
-      REG_CFAR_SCALE:     read_view[15:0] = pending_q.cfar_scale;
-      REG_DML_TAU1:       read_view[15:0] = pending_q.dml_tau1;
-      REG_DML_TAU_NOISE:  read_view[15:0] = pending_q.dml_tau_noise;
-      REG_DML_TAU2:       read_view[15:0] = pending_q.dml_tau2;
-      REG_DML_REQ_CAP:    read_view[12:0] = pending_q.dml_req_cap;
+      REG_CFAR_SCALE:        read_view[15:0] = pending_q.cfar_scale;
+      REG_DML_TAU1:          read_view[15:0] = pending_q.dml_tau1;
+      REG_DML_TAU_NOISE:     read_view[15:0] = pending_q.dml_tau_noise;
+      REG_DML_TAU2:          read_view[15:0] = pending_q.dml_tau2;
+      REG_DML_REQ_CAP:       read_view[12:0] = pending_q.dml_req_cap;
       REG_INTF_CTRL: begin
         read_view[0]    = pending_q.intf_enable;
         read_view[11:8] = pending_q.intf_taper;
       end
-      REG_INTF_THRESHOLD: read_view = pending_q.intf_threshold;
-      REG_RC_BASE0_LO:    read_view[31:BASE_LSB] = pending_q.rc_base0[31:BASE_LSB];
-      REG_RC_BASE0_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.rc_base0[AXI_ADDR_W-1:32];
-      REG_RC_BASE1_LO:    read_view[31:BASE_LSB] = pending_q.rc_base1[31:BASE_LSB];
-      REG_RC_BASE1_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.rc_base1[AXI_ADDR_W-1:32];
-      REG_DC_BASE0_LO:    read_view[31:BASE_LSB] = pending_q.dc_base0[31:BASE_LSB];
-      REG_DC_BASE0_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base0[AXI_ADDR_W-1:32];
-      REG_DC_BASE1_LO:    read_view[31:BASE_LSB] = pending_q.dc_base1[31:BASE_LSB];
-      REG_DC_BASE1_HI:    read_view[AXI_ADDR_W-33:0] = pending_q.dc_base1[AXI_ADDR_W-1:32];
-      REG_CUBE_FORMAT:    read_view[CUBE_FORMAT_BFP] = pending_q.cube_bfp;
-      REG_MIMO_MODE:      read_view[MIMO_MODE_DDM] = pending_q.ddm;
-      REG_N_DDM:          read_view[3:0] = pending_q.n_ddm;
-      REG_DDM_WEAK:       read_view[DDM_WEAK_W-1:0] = pending_q.ddm_weak;
+      REG_INTF_THRESHOLD:    read_view = pending_q.intf_threshold;
+      REG_RC_BASE0_LO:       read_view[31:BASE_LSB] = pending_q.rc_base0[31:BASE_LSB];
+      REG_RC_BASE0_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.rc_base0[AXI_ADDR_W-1:32];
+      REG_RC_BASE1_LO:       read_view[31:BASE_LSB] = pending_q.rc_base1[31:BASE_LSB];
+      REG_RC_BASE1_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.rc_base1[AXI_ADDR_W-1:32];
+      REG_DC_BASE0_LO:       read_view[31:BASE_LSB] = pending_q.dc_base0[31:BASE_LSB];
+      REG_DC_BASE0_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.dc_base0[AXI_ADDR_W-1:32];
+      REG_DC_BASE1_LO:       read_view[31:BASE_LSB] = pending_q.dc_base1[31:BASE_LSB];
+      REG_DC_BASE1_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.dc_base1[AXI_ADDR_W-1:32];
+      REG_CUBE_FORMAT:       read_view[CUBE_FORMAT_BFP] = pending_q.cube_bfp;
+      REG_MIMO_MODE:         read_view[MIMO_MODE_DDM] = pending_q.ddm;
+      REG_N_DDM:             read_view[3:0] = pending_q.n_ddm;
+      REG_DDM_WEAK:          read_view[DDM_WEAK_W-1:0] = pending_q.ddm_weak;
       default: begin
         if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_RUN)) begin
           read_view = counter_view;
-          read_only = 1'b1;
-        end else begin
-          mapped = 1'b0;
         end
       end
     endcase
   end
 
   // Merge the written bytes into the read view
-  assign merged = (read_view & ~byte_mask) | (apb.pwdata & byte_mask);
+  assign merged = (read_view & ~byte_mask) | (pwdata_q & byte_mask);
 
   // Write checks
-  assign in_pending = (addr >= REG_N_TX) && (addr <= REG_DDM_WEAK);
-  assign is_ring_setup = (addr == REG_RING_BASE_LO) || (addr == REG_RING_BASE_HI) ||
-                         (addr == REG_RING_SIZE);
   assign commit = (addr == REG_CTRL) && merged[CTRL_COMMIT];
   assign ring_size_ok  = (merged[4:0] >= 5'(RING_SIZE_LOG_MIN)) &&
                          (merged[4:0] <= 5'(RING_SIZE_LOG_MAX));
@@ -277,19 +307,19 @@ module mrs_ctrl_regs
 
   always_comb begin
     refused = 1'b0;
-    if (!mapped) begin
+    if (!kind_q.mapped) begin
       refused = 1'b1;
-    end else if (apb.pwrite) begin
-      if (read_only) begin
+    end else if (pwrite_q) begin
+      if (kind_q.read_only) begin
         refused = 1'b1;
       end
-      if (in_pending && armed_q) begin
+      if (kind_q.in_pending && armed_q) begin
         refused = 1'b1;
       end
       if (commit && !armed_q && !(geometry_ok && ddm_ok)) begin
         refused = 1'b1;
       end
-      if (is_ring_setup && configured_q) begin
+      if (kind_q.ring_setup && configured_q) begin
         refused = 1'b1;
       end
       if ((addr == REG_RING_SIZE) && !ring_size_ok) begin
@@ -312,7 +342,7 @@ module mrs_ctrl_regs
     end else begin
       pready_q  <= decide;
       pslverr_q <= decide && refused;
-      prdata_q  <= (decide && !apb.pwrite) ? read_view : '0;
+      prdata_q  <= (decide && !pwrite_q) ? read_view : '0;
     end
   end
 
@@ -438,7 +468,7 @@ module mrs_ctrl_regs
   // refuse a write, so their strobes skip the refusal and read-view logic to
   // keep the path from the port to the interrupt line short.
   assign irq_enable_next = (write && (addr == REG_IRQ_ENABLE)) ?
-      (irq_enable_q & ~byte_mask[IRQ_W-1:0]) | (apb.pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) :
+      (irq_enable_q & ~byte_mask[IRQ_W-1:0]) | (pwdata_q[IRQ_W-1:0] & byte_mask[IRQ_W-1:0]) :
       irq_enable_q;
 
   always_ff @(posedge clk) begin
@@ -455,9 +485,9 @@ module mrs_ctrl_regs
     clip_clear = '0;
     if (write) begin
       case (addr)
-        REG_IRQ_STATUS: irq_clear = apb.pwdata[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
-        REG_ERR_STATUS: err_clear = apb.pwdata[ERR_W-1:0] & byte_mask[ERR_W-1:0];
-        REG_CLIP_FLAGS: clip_clear = apb.pwdata[N_RX-1:0] & byte_mask[N_RX-1:0];
+        REG_IRQ_STATUS: irq_clear = pwdata_q[IRQ_W-1:0] & byte_mask[IRQ_W-1:0];
+        REG_ERR_STATUS: err_clear = pwdata_q[ERR_W-1:0] & byte_mask[ERR_W-1:0];
+        REG_CLIP_FLAGS: clip_clear = pwdata_q[N_RX-1:0] & byte_mask[N_RX-1:0];
         default: ;
       endcase
     end

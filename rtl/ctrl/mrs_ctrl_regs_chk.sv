@@ -5,6 +5,10 @@ module mrs_ctrl_regs_chk (
   input logic        rst_n,
   input logic        psel,
   input logic        penable,
+  input logic        pwrite,
+  input logic [15:0] paddr,
+  input logic [31:0] pwdata,
+  input logic [ 3:0] pstrb,
   input logic        pready,
   input logic        pslverr,
   input logic [31:0] prdata,
@@ -19,6 +23,16 @@ module mrs_ctrl_regs_chk (
   assert property (@(posedge clk) disable iff (!rst_n) psel && penable && !pready |=> pready);
   a_pready_only :
   assert property (@(posedge clk) disable iff (!rst_n) !(psel && penable && !pready) |=> !pready);
+
+  // The decision reads a copy taken in the cycle before, so an access phase
+  // must follow a cycle with PSEL high and keep the request of that cycle
+  logic [52:0] request;
+  assign request = {pwrite, paddr, pwdata, pstrb};
+
+  a_access_after_select :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $past(psel));
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) psel && penable |-> $stable(request));
 
   // Response only with PREADY
   a_pslverr_ready :
