@@ -198,7 +198,7 @@ foreach line [concat [split $estimate "\n"] {{}}] {
                     ([string first / $start] >= 0 || [string first / $end] >= 0)}]
     if {!$glue && ($estimate_slack eq "" || $slack < $estimate_slack)} {
       set estimate_slack $slack
-      set estimate_path "$start -> $end"
+      set estimate_path [expr {$module eq $top ? "$start -> $end" : "$module: $start -> $end"}]
     }
     puts $short [format "%9.1f  %5d  %s: %s -> %s: %s%s" $slack $length $module \
       $start $end [join $counts ", "] [expr {$glue ? " (outside the unit)" : ""}]]
