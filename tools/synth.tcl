@@ -258,8 +258,9 @@ if {$unit ne $top && [outside $start] && [outside $end]} {
 }
 
 # Report the worse of the two figures, so that a run met by the estimate alone
-# does not pass for met
-if {$tool_slack < $estimate_slack} {
+# does not pass for met. FLOW-040 gives whole picoseconds, so the estimate is
+# rounded for the comparison and kept when the two agree.
+if {$tool_slack < round($estimate_slack)} {
   set result_slack $tool_slack
   set result_path $tool_path
   set result_source "gatesyn's summary (FLOW-040)"
