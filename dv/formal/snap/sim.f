@@ -15,8 +15,17 @@ rtl/common/mrs_bfp_dec_round.sv
 rtl/common/mrs_bfp_dec.sv
 rtl/snap/mrs_snap_land.sv
 rtl/snap/mrs_snap_cal.sv
+rtl/snap/mrs_snap_ddm_twiddle.sv
+rtl/snap/mrs_snap_ddm_acc.sv
+rtl/snap/mrs_snap_ddm_round.sv
+rtl/snap/mrs_snap_ddm_lane.sv
+rtl/snap/mrs_snap_ddm_row.sv
+rtl/snap/mrs_snap_ddm_power.sv
+rtl/snap/mrs_snap_ddm_pick.sv
+rtl/snap/mrs_snap_ddm.sv
 rtl/snap/mrs_snap.sv
 rtl/snap/mrs_snap_chk.sv
+rtl/snap/mrs_snap_ddm_chk.sv
 rtl/snap/mrs_snap_bind.sv
 dv/formal/snap/snap_formal.sv
 dv/formal/snap/snap_sva.sv

@@ -24,18 +24,68 @@ endmodule
 module mrs_snap_cal
   import mrs_pkg::*;
 #(
-  localparam int unsigned LANE_W = $clog2(AXI_DATA_W / $bits(mrs_cplx16_t))
+  localparam int unsigned COEF_W = 16
 ) (
-  input  logic                  clk,
-  input  logic [AXI_DATA_W-1:0] beat,
-  input  logic [    LANE_W-1:0] lane,
-  input  logic                  zero,
-  input  logic [          31:0] coef,
-  output mrs_cplx_cal_t         value
+  input  logic                         clk,
+  input  mrs_cplx16_t                  sample,
+  input  logic          [2*COEF_W-1:0] coef,
+  output mrs_cplx_cal_t                value
 );
 
   (* anyseq *) mrs_cplx_cal_t product;
 
   assign value = product;
+
+endmodule
+
+module mrs_snap_ddm
+  import mrs_pkg::*;
+#(
+  parameter int unsigned SLOTS = 16,
+  localparam int unsigned SLOT_W = $clog2(SLOTS),
+  localparam int unsigned ROW_W = TX_W
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic                  frame_start,
+  input logic [    SLOT_W-1:0] first_slot,
+  input logic                  enable,
+  input logic [     ROW_W-1:0] rows,
+  input logic [     ROW_W-1:0] n_ddm,
+  input logic [DDM_WEAK_W-1:0] weak_factor,
+
+  input  logic [    SLOTS-1:0] slot_landed,
+  output logic [   SLOT_W-1:0] next_slot,
+  input  logic [DOPPLER_W-1:0] next_doppler,
+
+  output logic                     pair_read,
+  output logic        [SLOT_W-1:0] pair_slot,
+  output logic        [ ROW_W-1:0] pair_index,
+  input  mrs_cplx16_t [  N_RX-1:0] pair_data,
+
+  input  logic                   cal_read,
+  input  logic                   cal_half,
+  input  logic        [CH_W-1:0] cal_channel,
+  input  logic                   cal_zero,
+  output mrs_cplx16_t            cal_sample,
+
+  output logic         head_ready,
+  output logic         head_half,
+  output mrs_ddm_res_t head_result,
+  input  logic         head_taken,
+  input  logic         release_valid,
+  input  logic         release_half
+);
+
+  // Tie every output low, as the proof keeps to TDM frames
+  assign next_slot   = '0;
+  assign pair_read   = 1'b0;
+  assign pair_slot   = '0;
+  assign pair_index  = '0;
+  assign cal_sample  = '0;
+  assign head_ready  = 1'b0;
+  assign head_half   = 1'b0;
+  assign head_result = '0;
 
 endmodule
