@@ -105,17 +105,19 @@ module pick_formal
     end
   end
 
-  // Send the rows in order with free gaps. A power has free bits only at
-  // 1:0, 18:16 and 32:31, which keeps the solver fast and still carries across
-  // the split of the accumulators at bit 18.
+  // Send the rows in order with free gaps
   assign power_valid = busy_q && (next_row_q < rows_q) && power_choice;
   assign power_row   = next_row_q;
   assign power_last  = (next_row_q == rows_q - 1'b1);
+
+  // Place the free bits of a power. The proof leaves bits 1:0, 18:16 and
+  // 32:31 free, which keeps the solver fast and still carries across the split
+  // of the accumulators at bit 18.
   always_comb begin
-    power_value                          = '0;
-    power_value[BITS_LOW-1:0]            = power_low;
-    power_value[MID_AT+:BITS_MID]        = power_mid;
-    power_value[HIGH_AT+:BITS_HIGH]      = power_high;
+    power_value                     = '0;
+    power_value[BITS_LOW-1:0]       = power_low;
+    power_value[MID_AT+:BITS_MID]   = power_mid;
+    power_value[HIGH_AT+:BITS_HIGH] = power_high;
   end
 
   always_ff @(posedge clk) begin
@@ -159,13 +161,13 @@ module pick_formal
 
   // S[c] over the bands N_ddm to M - 1 of rotation c
   always_comb begin
-    int band;
+    int index;
     for (int c = 0; c < ROWS_MAX; c++) begin
       empty_power[c] = '0;
       for (int t = 0; t < ROWS_MAX; t++) begin
-        band = (32'(c + t) >= 32'(rows_q)) ? c + t - 32'(rows_q) : c + t;
+        index = (32'(c + t) >= 32'(rows_q)) ? c + t - 32'(rows_q) : c + t;
         if ((ROW_W'(t) >= n_ddm_q) && (ROW_W'(t) < rows_q)) begin
-          empty_power[c] += DDM_EMPTY_W'(band_power_q[band[1:0]]);
+          empty_power[c] += DDM_EMPTY_W'(band_power_q[index[1:0]]);
         end
       end
     end
@@ -192,6 +194,7 @@ module pick_formal
     end
   end
 
+  // Weak when S2 * 256 <= w * S1
   assign scaled_second = WIDE_W'(second_least) << DDM_WEAK_FRAC;
   assign scaled_least  = WIDE_W'(weak_q) * WIDE_W'(least);
   assign expect_weak   = scaled_second <= scaled_least;

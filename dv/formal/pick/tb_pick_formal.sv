@@ -19,6 +19,7 @@ module tb_pick_formal;
   logic                  narrow;
   int                    detections = 0;
   int                    weak_count = 0;
+  int                    boundary = 0;
   int                    resets = 0;
   int                    shown = 0;
 
@@ -44,21 +45,23 @@ module tb_pick_formal;
     .power_high  (power_high)
   );
 
-  // Count detections and weak flags
+  // Count detections, weak flags and hits of S2 * 256 = w * S1
   always_ff @(posedge clk) begin
     if (u_harness.rst_n && u_harness.done) begin
       detections <= detections + 1;
       weak_count <= weak_count + int'(u_harness.weak_rotation);
+      boundary   <= boundary + int'(u_harness.scaled_second == u_harness.scaled_least);
     end
   end
 
-  // Random settings and powers. Half the detections use powers of 0 to 3
-  // and factors near 256, so that ties and the weak boundary come up often.
+  // Drive random settings and powers. Half the detections use powers of 0 to
+  // 3, and two thirds use a factor of 255, 256, 257 or 512, so that ties and
+  // the weak boundary come up often.
   task automatic drive();
     reset        = ($urandom_range(2999) == 0);
     start_choice = ($urandom_range(3) == 0);
     if (start_choice && !u_harness.busy_q) begin
-      narrow        = $urandom_range(1);
+      narrow       = $urandom_range(1);
       rows_choice  = 2'($urandom);
       n_ddm_choice = 2'($urandom);
       case ($urandom_range(5))
@@ -87,8 +90,9 @@ module tb_pick_formal;
         $display("tb_pick_formal: %0d detections", detections);
       end
     end
-    $display("tb_pick_formal: %0d detections, %0d weak, %0d resets, no assertion failed",
-             detections, weak_count, resets);
+    $display("tb_pick_formal: %0d detections, %0d weak, %0d on the boundary, %0d resets",
+             detections, weak_count, boundary, resets);
+    $display("tb_pick_formal: no assertion failed");
     $finish;
   end
 
