@@ -114,8 +114,8 @@ module mrs_cfar_detect
   early_t               early_q              [EARLY];
   logic                 peak;
   late_t                select_q;
-  logic   [  SUM_W-1:0] base_q;
-  logic   [SCALE_W-1:0] recip_q;
+  logic   [  SUM_W-1:0] base;
+  logic   [SCALE_W-1:0] recip;
   logic   [COUNT_W-1:0] count_q;
   logic   [  SIG_W-1:0] stat_sig;
   logic   [SHIFT_W-1:0] stat_shift;
@@ -215,10 +215,13 @@ module mrs_cfar_detect
 
   assign cell_log = LOG_W'(cell_sig_log) + LOG_W'({cell_shift, LOG_FRAC_W'(0)});
 
+  // Feed the multipliers unregistered, because they register their operands
+  // themselves in this stage, next to their arrays
+  assign base  = os_mode ? SUM_W'(stat_power) : train_sum;
+  assign recip = reciprocal(train_count);
+
   always_ff @(posedge clk) begin
-    base_q               <= os_mode ? SUM_W'(stat_power) : train_sum;
     count_q              <= os_mode ? COUNT_W'(1) : train_count;
-    recip_q              <= reciprocal(train_count);
     select_q.tag         <= early_q[EARLY-1].tag;
     select_q.order_stat  <= order_stat;
     select_q.cell_log    <= cell_log;
@@ -229,15 +232,15 @@ module mrs_cfar_detect
   // Threshold and mean products
   mrs_cfar_mul u_threshold (
     .clk    (clk),
-    .a      (base_q),
+    .a      (base),
     .b      (scale),
     .product(threshold)
   );
 
   mrs_cfar_mul u_mean (
     .clk    (clk),
-    .a      (base_q),
-    .b      (recip_q),
+    .a      (base),
+    .b      (recip),
     .product(mean_wide)
   );
 

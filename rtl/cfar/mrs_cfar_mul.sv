@@ -5,10 +5,10 @@ module mrs_cfar_mul #(
   localparam int unsigned B_W = 16,
   localparam int unsigned P_W = A_W + B_W,
   localparam int unsigned CHUNK_W = 16,
-  localparam int unsigned BYTE_W = 8,
+  localparam int unsigned SLICE_W = 4,
   localparam int unsigned CHUNKS = 3,
-  localparam int unsigned BYTES = 2,
-  localparam int unsigned PART_W = CHUNK_W + BYTE_W,
+  localparam int unsigned SLICES = B_W / SLICE_W,
+  localparam int unsigned PART_W = CHUNK_W + SLICE_W,
   localparam int unsigned ROW_W = CHUNK_W + B_W,
   localparam int unsigned HIGH_W = P_W - ROW_W
 ) (
@@ -18,20 +18,25 @@ module mrs_cfar_mul #(
   output logic [P_W-1:0] product
 );
 
-  logic [CHUNKS*CHUNK_W-1:0] a_wide;
-  logic [        PART_W-1:0] part_q   [CHUNKS] [BYTES];
+  logic [CHUNKS*CHUNK_W-1:0] a_q;
+  logic [           B_W-1:0] b_q;
+  logic [        PART_W-1:0] part_q   [CHUNKS] [SLICES];
   logic [         ROW_W-1:0] row_q    [CHUNKS];
   logic [           ROW_W:0] low_q;
   logic [       CHUNK_W-1:0] middle_q;
   logic [        HIGH_W-1:0] top_q;
 
-  assign a_wide = (CHUNKS * CHUNK_W)'(a);
+  // Register the operands beside the array
+  always_ff @(posedge clk) begin
+    a_q <= (CHUNKS * CHUNK_W)'(a);
+    b_q <= b;
+  end
 
-  // Chunk by byte products
+  // Chunk by slice products
   always_ff @(posedge clk) begin
     for (int i = 0; i < CHUNKS; i++) begin
-      for (int j = 0; j < BYTES; j++) begin
-        part_q[i][j] <= a_wide[i*CHUNK_W+:CHUNK_W] * b[j*BYTE_W+:BYTE_W];
+      for (int j = 0; j < SLICES; j++) begin
+        part_q[i][j] <= a_q[i*CHUNK_W+:CHUNK_W] * b_q[j*SLICE_W+:SLICE_W];
       end
     end
   end
@@ -39,7 +44,12 @@ module mrs_cfar_mul #(
   // Rows of chunk times b
   always_ff @(posedge clk) begin
     for (int i = 0; i < CHUNKS; i++) begin
-      row_q[i] <= ROW_W'(part_q[i][0]) + (ROW_W'(part_q[i][1]) << BYTE_W);
+      logic [ROW_W-1:0] row;
+      row = '0;
+      for (int j = 0; j < SLICES; j++) begin
+        row = row + (ROW_W'(part_q[i][j]) << (j * SLICE_W));
+      end
+      row_q[i] <= row;
     end
   end
 
