@@ -70,7 +70,7 @@ module mrs_mem_guard
 
   logic                  wvalid_q;
   logic [AXI_DATA_W-1:0] wdata_q;
-  logic                  filler_q;
+  logic [AXI_STRB_W-1:0] wstrb_q;
   logic                  wlast_q;
   logic                  w_free;
   logic                  w_take;
@@ -175,7 +175,7 @@ module mrs_mem_guard
   );
 
   // Write data register. While held back, owed beats go out as fillers, with
-  // data and strobes forced to zero at the output.
+  // data and strobes loaded as zero so that the port is driven from registers.
   assign w_free  = !wvalid_q || axi.wready;
   assign w_ready = !drain_q && w_free && owed_valid;
   assign w_take  = w_valid && w_ready && rst_n;
@@ -186,11 +186,11 @@ module mrs_mem_guard
   always_ff @(posedge clk) begin
     if (!axi_rst_n) begin
       wvalid_q  <= 1'b0;
-      filler_q  <= 1'b0;
+      wstrb_q   <= '1;
       w_index_q <= '0;
     end else if (w_free) begin
       wvalid_q <= w_load;
-      filler_q <= w_fill;
+      wstrb_q  <= w_fill ? '0 : '1;
       if (w_load) begin
         w_index_q <= w_last ? '0 : w_index_q + 1'b1;
       end
@@ -199,7 +199,7 @@ module mrs_mem_guard
 
   always_ff @(posedge clk) begin
     if (w_free) begin
-      wdata_q <= w_data;
+      wdata_q <= w_fill ? '0 : w_data;
       wlast_q <= w_last;
     end
   end
@@ -263,8 +263,8 @@ module mrs_mem_guard
   assign axi.awsize  = SIZE_BEAT;
   assign axi.awburst = BURST_INCR;
   assign axi.wvalid  = wvalid_q && axi_rst_n;
-  assign axi.wdata   = filler_q ? '0 : wdata_q;
-  assign axi.wstrb   = filler_q ? '0 : '1;
+  assign axi.wdata   = wdata_q;
+  assign axi.wstrb   = wstrb_q;
   assign axi.wlast   = wlast_q;
   assign axi.rready  = ready_q && axi_rst_n;
   assign axi.bready  = ready_q && axi_rst_n;

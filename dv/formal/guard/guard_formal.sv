@@ -439,9 +439,13 @@ module guard_formal
                                    && (old_aw_q == u_guard.awvalid_q)));
       a_old_beat : assert (!u_guard.drain_q
                            || ((!old_beat_q || u_guard.wvalid_q)
-                               && (!u_guard.wvalid_q || old_beat_q || u_guard.filler_q)));
-      a_filler_draining : assert (!u_guard.filler_q || u_guard.drain_q || !rst_n
+                               && (!u_guard.wvalid_q || old_beat_q || (u_guard.wstrb_q == '0))));
+      a_filler_draining : assert ((u_guard.wstrb_q != '0) || u_guard.drain_q || !rst_n
                                   || !u_guard.wvalid_q);
+
+      // Strobe register all set or all clear, zero data with clear strobes
+      a_strobe_whole : assert ((u_guard.wstrb_q == '0) || (u_guard.wstrb_q == '1));
+      a_filler_zero : assert ((u_guard.wstrb_q != '0) || (u_guard.wdata_q == '0));
     end
   end
 
