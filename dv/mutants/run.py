@@ -39,14 +39,21 @@ def run_one(row, work, timeout):
     if lint.returncode != 0:
         return row, "no-build", (lint.stdout + lint.stderr)[-400:]
 
-    # Run the named test; a failure kills the mutant
+    # Run the named test; a failure kills the mutant. The output goes to a file,
+    # because a mutant can make a test print without end.
+    log = copy / "test.log"
     try:
-        test = subprocess.run(["make", row["test"], f"BUILD={copy / 'build'}", "JOBS=2"],
-                              cwd=copy, capture_output=True, text=True, timeout=timeout)
+        with log.open("wb") as sink:
+            test = subprocess.run(["make", row["test"], f"BUILD={copy / 'build'}", "JOBS=2"],
+                                  cwd=copy, stdout=sink, stderr=subprocess.STDOUT,
+                                  timeout=timeout)
     except subprocess.TimeoutExpired:
         return row, "timeout", ""
     status = "killed" if test.returncode != 0 else "survived"
-    return row, status, (test.stdout + test.stderr)[-400:]
+    with log.open("rb") as source:
+        source.seek(max(0, log.stat().st_size - 400))
+        tail = source.read().decode(errors="replace")
+    return row, status, tail
 
 
 def main():
