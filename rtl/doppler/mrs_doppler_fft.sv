@@ -18,7 +18,7 @@ module mrs_doppler_fft
 );
 
   localparam int unsigned BF_LAT = 2;
-  localparam int unsigned TW_LAT = 4;
+  localparam int unsigned TW_LAT = 5;
   localparam int unsigned SHUFFLE_LAT = HALF_POINTS - 1;
   localparam int unsigned LATENCY = FFT_STAGES * BF_LAT + 3 * TW_LAT + SHUFFLE_LAT;
   localparam int unsigned EARLY_DELAY = LATENCY - EARLY;

@@ -21,9 +21,11 @@ module mrs_doppler_round
   output logic                     out_sat  [LANES][RAILS]
 );
 
-  localparam int unsigned MUL_LAT = 3;
+  localparam int unsigned COEF_LOW_W = 8;
+  localparam int unsigned MUL_LAT = 4;
   localparam int unsigned LATENCY = MUL_LAT + 1;
   localparam int unsigned PROD_W = DATA_W + COEF_W + 1;
+  localparam int unsigned ROUND_W = PROD_W - SHIFT + 1;
   localparam logic signed [OUT_W-1:0] OUT_MAX = {1'b0, {(OUT_W - 1) {1'b1}}};
   localparam logic signed [OUT_W-1:0] OUT_MIN = {1'b1, {(OUT_W - 1) {1'b0}}};
 
@@ -34,11 +36,14 @@ module mrs_doppler_round
   logic        [      TAU_W-1:0] tau_delay   [LATENCY];
 
   // Rotate every sample
+  // The coefficient is split at bit 8 to keep every sum of the multiplier
+  // within 32 bits, at the cost of a fourth multiplier stage.
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     for (genvar rail = 0; rail < RAILS; rail++) begin : g_rail
       mrs_cmul #(
-        .A_W(DATA_W),
-        .B_W(COEF_W)
+        .A_W    (DATA_W),
+        .B_W    (COEF_W),
+        .B_LOW_W(COEF_LOW_W)
       ) u_cmul (
         .clk (clk),
         .en  (1'b1),
@@ -80,18 +85,19 @@ module mrs_doppler_round
   always_ff @(posedge clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
       for (int rail = 0; rail < RAILS; rail++) begin
-        logic signed [PROD_W-1:0] rounded_i;
-        logic signed [PROD_W-1:0] rounded_q;
-        logic                     high_i;
-        logic                     low_i;
-        logic                     high_q;
-        logic                     low_q;
-        rounded_i = (prod_i[lane][rail] + PROD_W'(1 << (SHIFT - 1))) >>> SHIFT;
-        rounded_q = (prod_q[lane][rail] + PROD_W'(1 << (SHIFT - 1))) >>> SHIFT;
-        high_i    = rounded_i > PROD_W'(OUT_MAX);
-        low_i     = rounded_i < PROD_W'(OUT_MIN);
-        high_q    = rounded_q > PROD_W'(OUT_MAX);
-        low_q     = rounded_q < PROD_W'(OUT_MIN);
+        logic signed [ROUND_W-1:0] rounded_i;
+        logic signed [ROUND_W-1:0] rounded_q;
+        logic                      high_i;
+        logic                      low_i;
+        logic                      high_q;
+        logic                      low_q;
+        // Add the rounding bit after the shift to keep the add to the kept bits
+        rounded_i = ROUND_W'(prod_i[lane][rail] >>> SHIFT) + ROUND_W'(prod_i[lane][rail][SHIFT-1]);
+        rounded_q = ROUND_W'(prod_q[lane][rail] >>> SHIFT) + ROUND_W'(prod_q[lane][rail][SHIFT-1]);
+        high_i    = rounded_i > ROUND_W'(OUT_MAX);
+        low_i     = rounded_i < ROUND_W'(OUT_MIN);
+        high_q    = rounded_q > ROUND_W'(OUT_MAX);
+        low_q     = rounded_q < ROUND_W'(OUT_MIN);
         if (high_i) begin
           out_i[lane][rail] <= OUT_MAX;
         end else if (low_i) begin
