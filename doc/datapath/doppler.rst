@@ -173,7 +173,7 @@ The shift of 20 removes the 16 fraction bits of ``e`` and the 4 guard bits. When
 
 The same multiply, round and clamp block (``mrs_doppler_round``) forms this
 product and the twiddle rotation of the FFT. Only the shift and the clamp width
-differ, and both take four cycles.
+differ, and both take five cycles.
 
 Events
 ~~~~~~

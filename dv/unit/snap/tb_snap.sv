@@ -9,6 +9,7 @@ module tb_snap;
   localparam int unsigned LATENCY_MAX = 120;
   localparam int unsigned BEAT_GAP_PCT = 10;
   localparam int unsigned STALL_LIMIT = 20000;
+  localparam int unsigned ERROR_LIMIT = 100;
   localparam int unsigned PERIOD_LIMIT = 256;
   localparam int unsigned SLOTS = 16;
   localparam int unsigned ELEM_BITS = $bits(mrs_elem_t);
@@ -150,9 +151,13 @@ module tb_snap;
     cycle <= cycle + 1;
   end
 
+  // Stop at the error limit, because a broken stream can repeat one error for ever
   function automatic void fail(string message);
     errors++;
     $display("tb_snap: ERROR cycle %0d frame %0d: %s", cycle, frame_index, message);
+    if (errors >= ERROR_LIMIT) begin
+      $fatal(1, "tb_snap: FAIL, stopped at %0d errors", errors);
+    end
   endfunction
 
   // Read the frames, tables and snapshots
