@@ -10,10 +10,10 @@ GATE_MACROS       := $(RAM_MACROS:%=rtl/common/%.sv)
 GATE_JOBS         ?= $(TOP_JOBS)
 GATE_SEED         ?= $(SEED)
 GATE_TEST         ?= frames
-GATE_SCENES       ?= gate gate_bfp
+GATE_SCENES       ?= gate gate_bfp gate_ddm
 GATE_ARGS         ?= +cube_check=1
 GATE_ARGS_gate_bfp ?= +random_fill=1
-GATE_RUNS         ?= 2
+GATE_RUNS         ?= 3
 GATE_PROGRESS     ?= 100000
 GATE_RESET_CYCLES ?= 1 4
 
