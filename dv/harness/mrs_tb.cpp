@@ -29,26 +29,35 @@ uint32_t entry_field(const uint32_t *words, int hi, int lo) {
   return value;
 }
 
+int32_t signed_field(const uint32_t *words, int hi, int lo) {
+  const int width = hi - lo + 1;
+  const uint32_t value = entry_field(words, hi, lo);
+  return static_cast<int32_t>(value << (32 - width)) >> (32 - width);
+}
+
 std::string describe_entry(const uint32_t *words) {
-  char text[512];
+  char text[640];
   const uint32_t kind = entry_field(words, 31, 30);
   if (kind == 1) {
     std::snprintf(text, sizeof text,
                   "record frame %u seq %u range %u doppler %u count %u flags 0x%02x az %u frac %d "
-                  "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x",
+                  "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x "
+                  "doppler_full %d rotation %u ddm_exp %d",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 39, 32),
                   entry_field(words, 46, 40), entry_field(words, 49, 48), entry_field(words, 63, 56),
                   entry_field(words, 71, 64), int8_t(entry_field(words, 79, 72)),
                   entry_field(words, 87, 80), entry_field(words, 98, 96),
                   int8_t(entry_field(words, 111, 104)), entry_field(words, 120, 112),
-                  entry_field(words, 136, 128), entry_field(words, 159, 144));
+                  entry_field(words, 136, 128), entry_field(words, 159, 144),
+                  signed_field(words, 171, 160), entry_field(words, 179, 176),
+                  signed_field(words, 188, 184));
   } else if (kind == 2) {
     std::snprintf(text, sizeof text,
                   "summary frame %u seq %u records %u total %u drops %u failed %u requests %u "
                   "flags 0x%03x range_sat %u doppler_sat %u read_errors %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 44, 32),
                   entry_field(words, 63, 48), entry_field(words, 79, 64), entry_field(words, 95, 80),
-                  entry_field(words, 108, 96), entry_field(words, 120, 112),
+                  entry_field(words, 108, 96), entry_field(words, 121, 112),
                   entry_field(words, 143, 128), entry_field(words, 159, 144),
                   entry_field(words, 175, 160));
   } else {
@@ -201,12 +210,13 @@ void Testbench::note_fields(const uint32_t *words, const uint32_t *expected) {
       {"frame/seq", 28, 0},  {"range", 39, 32},     {"doppler", 46, 40},   {"count", 49, 48},
       {"flags.edge", 56, 56}, {"flags.read_error", 57, 57}, {"flags.requested", 58, 58},
       {"flags.capped", 59, 59}, {"flags.sat", 60, 60}, {"flags.tile", 61, 61},
-      {"flags.format", 62, 62},
+      {"flags.format", 62, 62}, {"flags.weak", 63, 63},
       {"az_index", 71, 64},  {"az_frac", 79, 72},   {"az_index2", 87, 80}, {"el_beam", 98, 96},
-      {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144}};
+      {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144},
+      {"doppler_full", 171, 160}, {"rotation", 179, 176}, {"ddm_exp", 188, 184}};
   static const Field summary[] = {
       {"frame/seq", 28, 0},  {"records", 44, 32},  {"total", 63, 48},      {"drops", 79, 64},
-      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 120, 112},
+      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 121, 112},
       {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160}};
   const bool is_record = (expected[0] >> 30) == 1;
   const Field *fields = is_record ? record : summary;
