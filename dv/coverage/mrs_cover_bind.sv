@@ -38,6 +38,23 @@ bind mrs_top mrs_top_cover #(
   .snap_format_error(evt.snap_format_error)
 );
 
+bind mrs_top mrs_ddm_cover u_ddm_cover (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .admit        (acq.req && acq.grant),
+  .admit_slot   (acq.slot),
+  .ctx_ddm      ({cfg.ctx[1].ddm, cfg.ctx[0].ddm}),
+  .ctx_sub_bands('{cfg.ctx[0].n_tx, cfg.ctx[1].n_tx}),
+  .ctx_n_ddm    ('{cfg.ctx[0].n_ddm, cfg.ctx[1].n_ddm}),
+  .slot_busy    ({(cfg.rc_owner[1] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[1] != mrs_pkg::OWNER_FREE),
+                  (cfg.rc_owner[0] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[0] != mrs_pkg::OWNER_FREE)}),
+  .angle_start  (angle_stage.start),
+  .angle_slot   (angle_stage.slot),
+  .meta_valid   (meta.valid),
+  .meta_ready   (meta.ready),
+  .meta_data    (meta.data)
+);
+
 bind mrs_ingest_rx mrs_ingest_cover u_cover (
   .clk                   (clk),
   .rst_n                 (rst_n),
