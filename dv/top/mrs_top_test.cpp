@@ -21,7 +21,7 @@ using mrs_tb::Testbench;
 namespace {
 
 const uint64_t kRingBase = 0x20000000;
-const uint32_t kId = 0x4D520101;
+const uint32_t kId = 0x4D520102;
 std::vector<uint32_t> reset_list;
 const uint32_t kStatusModelMask = 0x183;
 
@@ -160,10 +160,117 @@ FrameEntries frame_entries(const Testbench &tb, uint32_t frame) {
     if ((entry.words[0] >> 30) == 1) result.records.push_back(entry.words);
     if ((entry.words[0] >> 30) == 2) {
       result.summary = true;
-      result.summary_flags = (entry.words[3] >> 16) & 0x1FF;
+      result.summary_flags = (entry.words[3] >> 16) & 0x3FF;
     }
   }
   return result;
+}
+
+// DDM fields of a record
+struct DdmFields {
+  int32_t doppler_full;
+  uint32_t rotation;
+  int32_t exponent;
+  bool weak;
+};
+
+int32_t sign_extend(uint32_t value, int width) {
+  return static_cast<int32_t>(value << (32 - width)) >> (32 - width);
+}
+
+uint32_t record_doppler(const std::array<uint32_t, 8> &words) { return (words[1] >> 8) & 0x7F; }
+
+DdmFields record_ddm(const std::array<uint32_t, 8> &words) {
+  return {sign_extend(words[5] & 0xFFF, 12), (words[5] >> 16) & 0xF,
+          sign_extend((words[5] >> 24) & 0x1F, 5), ((words[1] >> 31) & 1) != 0};
+}
+
+bool frame_ddm(Testbench &tb, uint32_t frame) {
+  uint32_t cfg[MRS_CFG_WORDS] = {};
+  return mrs_model_frame_config(tb.model(), frame, cfg) && (cfg[MRS_CFG_MIMO_MODE] & 1);
+}
+
+// What the records of DDM frames showed
+struct DdmTally {
+  uint32_t records = 0;
+  uint32_t failed = 0;
+  uint32_t wraps = 0;
+  uint32_t weak = 0;
+  uint32_t scaled = 0;
+  int32_t exponent_low = 99;
+  int32_t exponent_high = -99;
+
+  void add(const DdmTally &other) {
+    records += other.records;
+    failed += other.failed;
+    wraps += other.wraps;
+    weak += other.weak;
+    scaled += other.scaled;
+    exponent_low = std::min(exponent_low, other.exponent_low);
+    exponent_high = std::max(exponent_high, other.exponent_high);
+  }
+};
+
+// Check the DDM fields of one frame's records and summary against the rules of
+// its mode, independently of the model: all zero in TDM; in DDM a rotation below
+// M, an exponent from -16 to 6, the full Doppler index from the folded bin and
+// the rotation, and the fixed values of a failed snapshot
+DdmTally check_mode_fields(Testbench &tb, uint32_t frame) {
+  DdmTally tally;
+  uint32_t cfg[MRS_CFG_WORDS] = {};
+  if (!mrs_model_frame_config(tb.model(), frame, cfg)) {
+    tb.fail("frame " + std::to_string(frame) + " unknown to the model");
+    return tally;
+  }
+  const bool ddm = cfg[MRS_CFG_MIMO_MODE] & 1;
+  const int32_t m = static_cast<int32_t>(cfg[MRS_CFG_N_TX]);
+  const uint32_t n_ddm = cfg[MRS_CFG_N_DDM];
+  const FrameEntries entries = frame_entries(tb, frame);
+  uint32_t broken = 0;
+  for (const auto &words : entries.records) {
+    const DdmFields fields = record_ddm(words);
+    const uint32_t bin = record_doppler(words);
+    const int32_t signed_bin = bin < 64 ? int32_t(bin) : int32_t(bin) - 128;
+    if (!ddm) {
+      broken += fields.doppler_full || fields.rotation || fields.exponent || fields.weak;
+      continue;
+    }
+    tally.records++;
+    if (record_flags(words) & 2) {
+      tally.failed++;
+      broken += fields.rotation || fields.exponent || fields.weak || fields.doppler_full != signed_bin;
+      continue;
+    }
+    int32_t full = signed_bin + 128 * int32_t(fields.rotation);
+    if (full >= 64 * m) full -= 128 * m;
+    broken += int32_t(fields.rotation) >= m || fields.exponent < -16 || fields.exponent > 6 ||
+              fields.doppler_full != full;
+    tally.wraps += fields.rotation + n_ddm > uint32_t(m);
+    tally.weak += fields.weak;
+    tally.scaled += fields.exponent != 0;
+    tally.exponent_low = std::min(tally.exponent_low, fields.exponent);
+    tally.exponent_high = std::max(tally.exponent_high, fields.exponent);
+  }
+  const bool flagged = (entries.summary_flags >> 9) & 1;
+  check(tb, entries.summary && flagged == ddm,
+        "frame " + std::to_string(frame) + (ddm ? " DDM" : " TDM") + ", summary flag 9 " +
+            std::to_string(flagged));
+  check(tb, broken == 0,
+        "frame " + std::to_string(frame) + ": DDM fields of " +
+            std::to_string(entries.records.size()) + " records follow the rules of the mode (" +
+            std::to_string(broken) + " do not)");
+  return tally;
+}
+
+void report_tally(const DdmTally &tally) {
+  if (!tally.records) {
+    std::printf("DDM records: none\n");
+    return;
+  }
+  std::printf("DDM records: %u, %u with a failed snapshot, exponents %d to %d, %u scaled, "
+              "%u rotations that wrap, %u weak\n",
+              tally.records, tally.failed, tally.exponent_low, tally.exponent_high, tally.scaled,
+              tally.wraps, tally.weak);
 }
 
 // Exponents of the BFP cube writes so far
@@ -213,7 +320,7 @@ void register_checks(Testbench &tb) {
   check(tb, (tb.apb_read(MRS_REG_STATUS, 0) & 0xFFFFFE7F) == 0, "STATUS idle after reset");
 
   // Unmapped and read-only addresses give PSLVERR and change nothing
-  for (uint32_t addr : {0x044u, 0x0B4u, 0x164u, 0x200u, 0xFFFCu}) {
+  for (uint32_t addr : {0x044u, 0x0B4u, 0x170u, 0x200u, 0xFFFCu}) {
     tb.apb_read(addr, 1);
     tb.apb_write(addr, 0xFFFFFFFF, 1);
   }
@@ -740,6 +847,394 @@ void test_late_config(Testbench &tb, const Scene &scene) {
   quiet_checks(tb);
 }
 
+// DDM register fields, and commits of DDM geometry outside the limits, which
+// are refused and arm nothing
+void ddm_register_checks(Testbench &tb) {
+  std::printf("DDM registers and commits of bad DDM geometry\n");
+  const uint32_t n_tx = MRS_REG_CFG_BASE + 4 * MRS_CFG_N_TX;
+  const uint32_t mode = MRS_REG_CFG_BASE + 4 * MRS_CFG_MIMO_MODE;
+  const uint32_t n_ddm = MRS_REG_CFG_BASE + 4 * MRS_CFG_N_DDM;
+  const uint32_t weak = MRS_REG_CFG_BASE + 4 * MRS_CFG_DDM_WEAK;
+  tb.check_registers_against_model({mode, n_ddm, weak});
+  check(tb, tb.apb_read(mode, 0) == 0 && tb.apb_read(n_ddm, 0) == 1 && tb.apb_read(weak, 0) == 0x400,
+        "MIMO_MODE, N_DDM and DDM_WEAK reset to 0, 1 and 0x400");
+
+  // Write every bit, and one byte of DDM_WEAK
+  tb.apb_write(mode, 0xFFFFFFFF, 0);
+  tb.apb_write(n_ddm, 0xFFFFFFFF, 0);
+  tb.apb_write(weak, 0xFFFF1234, 0, 0x1);
+  tb.check_registers_against_model({mode, n_ddm, weak});
+  check(tb, tb.apb_read(mode, 0) == 1 && tb.apb_read(n_ddm, 0) == 0xF && tb.apb_read(weak, 0) == 0x434,
+        "MIMO_MODE bit 0, N_DDM bits 3:0 and one strobed byte of DDM_WEAK kept");
+
+  struct Bad {
+    uint32_t m, n;
+  };
+  for (const Bad &bad : {Bad{1, 1}, Bad{2, 2}, Bad{4, 0}, Bad{4, 4}, Bad{12, 12}, Bad{12, 15}}) {
+    tb.apb_write(n_tx, bad.m, 0);
+    tb.apb_write(n_ddm, bad.n, 0);
+    tb.commit(1);
+    check(tb, !(tb.apb_read(MRS_REG_STATUS, 0) & 2),
+          "DDM commit with M " + std::to_string(bad.m) + " and N_ddm " + std::to_string(bad.n) +
+              " refused, nothing armed");
+  }
+  tb.apb_write(n_tx, 12, 0);
+  tb.apb_write(mode, 0, 0);
+  tb.apb_write(n_ddm, 1, 0);
+  tb.apb_write(weak, 0x400, 0);
+}
+
+// Frames of several DDM geometries in turn, in both formats, over random
+// buffers. Each frame has its own configuration and tables, loaded once the
+// frame before it is done.
+void test_ddm_geometry(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  ddm_register_checks(tb);
+  bring_up(tb, scene, 10);
+  for (uint32_t k = 0; k < frames; k++) {
+    const uint32_t index = scene.frames[k].config;
+    const auto cfg = scene_config(scene, index);
+    if (k > 0) {
+      wait_frames(tb, k, 20000000);
+      drain_ring(tb);
+      load_small_tables(tb, scene, index, cfg[MRS_CFG_TABLE_SET] & 1);
+      tb.write_config(scene.configs.at(index));
+      tb.commit(0);
+    }
+    std::printf("frame %u: %s %s, M %u, N_ddm %u, N_l %u, N_s %u, N_r %u\n", k,
+                (cfg[MRS_CFG_MIMO_MODE] & 1) ? "DDM" : "TDM",
+                (cfg[MRS_CFG_CUBE_FORMAT] & 1) ? "BFP" : "16-bit", cfg[MRS_CFG_N_TX],
+                cfg[MRS_CFG_N_DDM], cfg[MRS_CFG_N_LOOP], cfg[MRS_CFG_N_SAMP], cfg[MRS_CFG_N_RANGE]);
+    stream_frame(tb, scene, k);
+  }
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+
+  DdmTally total;
+  for (uint32_t k = 0; k < frames; k++) {
+    const auto cfg = scene_config(scene, scene.frames[k].config);
+    const bool ddm = cfg[MRS_CFG_MIMO_MODE] & 1, bfp = cfg[MRS_CFG_CUBE_FORMAT] & 1;
+    const FrameEntries entries = frame_entries(tb, k);
+    check(tb, frame_ddm(tb, k) == ddm && frame_bfp(tb, k) == bfp && !entries.records.empty(),
+          "frame " + std::to_string(k) + " in " + (ddm ? "DDM" : "TDM") + " and the " +
+              (bfp ? "BFP" : "16-bit") + " format, " + std::to_string(entries.records.size()) +
+              " records");
+    const DdmTally tally = check_mode_fields(tb, k);
+    std::printf("  frame %u: exponents %d to %d, %u rotations that wrap, %u weak\n", k,
+                tally.exponent_low, tally.exponent_high, tally.wraps, tally.weak);
+    total.add(tally);
+  }
+  ring_totals(tb);
+  report_tally(total);
+  check(tb, total.scaled > 0,
+        std::to_string(total.scaled) + " DDM records with a nonzero exponent, whose beam SNR "
+        "and residual test carry it, matched the model");
+  check(tb, total.wraps > 0, std::to_string(total.wraps) + " DDM records with a rotation that wraps");
+  quiet_checks(tb);
+
+  // N_DDM is not checked in a TDM commit
+  std::printf("TDM commit with N_DDM of 0\n");
+  tb.apb_write(MRS_REG_CFG_BASE + 4 * MRS_CFG_MIMO_MODE, 0, 0);
+  tb.apb_write(MRS_REG_CFG_BASE + 4 * MRS_CFG_N_DDM, 0, 0);
+  tb.commit(0);
+  check(tb, tb.apb_read(MRS_REG_STATUS, 0) & 2, "TDM commit with N_DDM of 0 armed the set");
+}
+
+// Overlap of an angle stage with the acquisition or Doppler stage of a frame in
+// the other mode, seen through STATUS. Index [angle in DDM][stage of the other
+// frame is Doppler].
+struct ModeOverlap {
+  bool seen[2][2] = {};
+
+  void poll(Testbench &tb) {
+    const uint32_t before = tb.apb_read(MRS_REG_FRAME_NEXT);
+    const uint32_t status = tb.apb_read(MRS_REG_STATUS);
+    const uint32_t after = tb.apb_read(MRS_REG_FRAME_NEXT);
+    if (before != after || before < 2) return;
+    const uint32_t newest = before - 1;
+    for (uint32_t angle = 0; angle < 2; angle++) {
+      const uint32_t other = 1 - angle;
+      if (((status >> (20 + 2 * angle)) & 3) != 3) continue;
+      const uint32_t angle_frame = (newest & 1) == angle ? newest : newest - 1;
+      const uint32_t other_frame = (newest & 1) == other ? newest : newest - 1;
+      const bool angle_ddm = frame_ddm(tb, angle_frame);
+      if (angle_ddm == frame_ddm(tb, other_frame)) continue;
+      const uint32_t rc_owner = (status >> (16 + 2 * other)) & 3;
+      const uint32_t dc_owner = (status >> (20 + 2 * other)) & 3;
+      const bool stages[2] = {rc_owner == 1, rc_owner == 2 || dc_owner == 2};
+      for (int doppler = 0; doppler < 2; doppler++) {
+        if (!stages[doppler] || seen[angle_ddm][doppler]) continue;
+        seen[angle_ddm][doppler] = true;
+        std::printf("  frame %u (%s) %s while frame %u (%s) is in its angle stage\n", other_frame,
+                    angle_ddm ? "TDM" : "DDM", doppler ? "in Doppler" : "acquires", angle_frame,
+                    angle_ddm ? "DDM" : "TDM");
+      }
+    }
+  }
+};
+
+// TDM and DDM frames back to back in both orders and both formats, each
+// configuration committed after the block has admitted the frame before it
+// and before its own frame start arrives
+void test_ddm_switch(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  bring_up(tb, scene, 12);
+  for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
+  uint32_t committed = scene.frames[0].config, next = 1;
+  ModeOverlap overlap;
+  uint64_t next_poll = 0;
+  tb.run_until(
+      [&] {
+        if (next < frames && mrs_model_frame_count(tb.model()) > next) {
+          tb.fail("frame " + std::to_string(next) + " started before its configuration was committed");
+          next++;
+        } else if (next < frames && mrs_model_frame_count(tb.model()) == next &&
+                   tb.apb_read(MRS_REG_FRAME_NEXT) >= next && !(tb.apb_read(MRS_REG_STATUS) & 2)) {
+          const uint32_t index = scene.frames[next].config;
+          if (index != committed) {
+            std::printf("configuration %u committed for frame %u\n", index, next);
+            tb.write_config(scene.configs.at(index));
+            tb.commit(0);
+            committed = index;
+          }
+          next++;
+        }
+        if (tb.now() >= next_poll) {
+          next_poll = tb.now() + 64;
+          overlap.poll(tb);
+        }
+        return tb.frames_done() >= frames;
+      },
+      40000000, "back-to-back frames");
+  drain_ring(tb);
+
+  std::string modes;
+  bool as_scene = true;
+  DdmTally total;
+  for (uint32_t k = 0; k < frames; k++) {
+    const auto cfg = scene_config(scene, scene.frames[k].config);
+    as_scene = as_scene && frame_ddm(tb, k) == bool(cfg[MRS_CFG_MIMO_MODE] & 1) &&
+               frame_bfp(tb, k) == bool(cfg[MRS_CFG_CUBE_FORMAT] & 1);
+    modes += std::string(k ? ", " : "") + (frame_ddm(tb, k) ? "DDM " : "TDM ") +
+             (frame_bfp(tb, k) ? "BFP" : "16-bit");
+    total.add(check_mode_fields(tb, k));
+  }
+  check(tb, as_scene, "frame modes and formats " + modes);
+  check(tb, overlap.seen[0][0], "a TDM angle stage overlapped the acquisition of a DDM frame");
+  check(tb, overlap.seen[0][1], "a TDM angle stage overlapped the Doppler stage of a DDM frame");
+  check(tb, overlap.seen[1][0], "a DDM angle stage overlapped the acquisition of a TDM frame");
+  check(tb, overlap.seen[1][1], "a DDM angle stage overlapped the Doppler stage of a TDM frame");
+  ring_totals(tb);
+  report_tally(total);
+  check(tb, total.records > 0, "DDM records were produced");
+  quiet_checks(tb);
+}
+
+// Read errors of DDM frames, one kind per frame, snapshots of zeros and a
+// clean frame. Frames run one at a time, each with its own configuration and
+// tables, and each frame's ranges are set up while the block is idle.
+void test_ddm_errors(Testbench &tb, const Scene &scene) {
+  enum class Fault { slverr, format, tile, zeros, none };
+  struct Case {
+    const char *name;
+    Fault fault;
+    uint32_t err_bits;                 // ERR_STATUS bits that must be set
+    uint32_t summary_flags;            // summary flags 1, 7 and 8 as expected
+    uint32_t record_flags;             // record flags that every record carries
+    std::vector<uint32_t> ranges;      // range bins whose snapshots fail or are zero
+  };
+  const Case cases[] = {
+      {"snapshot reads answered with SLVERR", Fault::slverr, 1u << MRS_ERR_SNAP_READ, 0x080, 0,
+       {5}},
+      {"snapshots with exponents above 9 in every block or in one", Fault::format,
+       (1u << MRS_ERR_SNAP_READ) | (1u << MRS_ERR_FORMAT), 0x180, 0, {9, 13}},
+      {"tile read answered with SLVERR", Fault::tile, 1u << MRS_ERR_TILE_READ, 0x002, 1u << 5, {}},
+      {"snapshots of zeros", Fault::zeros, 0, 0, 0, {9}},
+      {"no error", Fault::none, 0, 0, 0, {}}};
+  const uint32_t count = std::min<uint32_t>(5, static_cast<uint32_t>(scene.frames.size()));
+  bring_up(tb, scene, 10);
+  DdmTally total;
+
+  for (uint32_t k = 0; k < count; k++) {
+    const Case &item = cases[k];
+    const uint32_t index = scene.frames[k].config;
+    const auto cfg = scene_config(scene, index);
+    const bool bfp = cfg[MRS_CFG_CUBE_FORMAT] & 1;
+    const uint32_t slot = k & 1;
+    const uint64_t rc = cfg_base(cfg, slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO);
+    const uint64_t dc = cfg_base(cfg, slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+    const uint64_t range_bytes = bfp ? 128 * 384 : 128 * 768;
+    std::printf("frame %u: %s; DDM %s, M %u, N_ddm %u\n", k, item.name, bfp ? "BFP" : "16-bit",
+                cfg[MRS_CFG_N_TX], cfg[MRS_CFG_N_DDM]);
+
+    // Set up this frame's ranges
+    tb.clear_error_regions();
+    for (size_t n = 0; n < item.ranges.size(); n++) {
+      const uint64_t lo = dc + uint64_t(item.ranges[n]) * range_bytes;
+      if (item.fault == Fault::slverr) tb.add_region(lo, lo + range_bytes, 1, 2);
+      if (item.fault == Fault::format && n == 0) tb.add_corrupt_range(lo, lo + range_bytes);
+      if (item.fault == Fault::format && n > 0) {
+        // Only the block of slot 5, the second of the second group
+        for (uint64_t d = 0; d < 128; d++) {
+          const uint64_t block = lo + d * 384 + 128 + 32;
+          tb.add_corrupt_range(block, block + 32);
+        }
+      }
+      if (item.fault == Fault::zeros) {
+        // Zero the bin in both memories and drop the frame's writes to it
+        const std::vector<uint8_t> zeros(range_bytes, 0);
+        tb.memory().write(lo, zeros.data(), range_bytes);
+        mrs_model_mem_write(tb.model(), lo, zeros.data(), range_bytes);
+        tb.add_region(lo, lo + range_bytes, 4);
+      }
+    }
+    if (item.fault == Fault::tile) {
+      const uint64_t tile = rc + uint64_t(bfp ? 6 : 12) * 16384;
+      tb.add_region(tile, tile + 16384, 1, 2);
+    }
+
+    // Configuration and tables of the frame
+    if (k > 0) {
+      load_small_tables(tb, scene, index, cfg[MRS_CFG_TABLE_SET] & 1);
+      tb.write_config(scene.configs.at(index));
+      tb.commit(0);
+    }
+
+    const uint32_t snap_before = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS);
+    const uint32_t format_before = tb.apb_read_checked(MRS_REG_CNT_FORMAT_ERRORS);
+    stream_frame(tb, scene, k);
+    wait_frames(tb, k + 1, 20000000);
+    drain_ring(tb);
+
+    // Registers against the model and the specification
+    const uint32_t err = tb.apb_read_checked(MRS_REG_ERR_STATUS);
+    const uint32_t watched = (1u << MRS_ERR_TILE_READ) | (1u << MRS_ERR_SNAP_READ) |
+                             (1u << MRS_ERR_FORMAT);
+    char text[160];
+    std::snprintf(text, sizeof text, "ERR_STATUS 0x%03x, tile, snapshot and format bits 0x%03x",
+                  err, item.err_bits);
+    check(tb, (err & watched) == item.err_bits, text);
+    tb.apb_write(MRS_REG_ERR_STATUS, err, 0);
+    const uint32_t snap_errors = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS) - snap_before;
+    const uint32_t format_errors = tb.apb_read_checked(MRS_REG_CNT_FORMAT_ERRORS) - format_before;
+
+    // Flags and DDM fields of the records, and the summary flags
+    const FrameEntries entries = frame_entries(tb, k);
+    const bool snap_fails = item.fault == Fault::slverr || item.fault == Fault::format;
+    uint32_t flagged = 0, format_flagged = 0, stray = 0, missing = 0;
+    std::map<uint32_t, uint32_t> at_range;
+    for (const auto &words : entries.records) {
+      const uint32_t flags = record_flags(words);
+      const bool read_error = flags & 2, format_error = flags & 0x40;
+      const bool in_fault = std::count(item.ranges.begin(), item.ranges.end(), record_range(words)) > 0;
+      const DdmFields fields = record_ddm(words);
+      flagged += read_error;
+      format_flagged += format_error;
+      if (in_fault) at_range[record_range(words)]++;
+      if ((flags & item.record_flags) != item.record_flags) missing++;
+      if ((flags & 0x20) && !(item.record_flags & 0x20)) stray++;
+      if (in_fault && snap_fails) {
+        if (!read_error || format_error != (item.fault == Fault::format)) missing++;
+      } else if (read_error || format_error) {
+        stray++;
+      }
+      if (in_fault && item.fault == Fault::zeros &&
+          (fields.exponent != -16 || !fields.weak || fields.rotation != 0)) {
+        missing++;
+      }
+    }
+    std::printf("  %zu records, %u with a snapshot read error, %u with a format error; "
+                "summary flags 0x%03x\n",
+                entries.records.size(), flagged, format_flagged, entries.summary_flags);
+    check(tb, entries.summary, "frame completed with a summary");
+    check(tb, !entries.records.empty(), "records were produced");
+    for (uint32_t range : item.ranges)
+      check(tb, at_range[range] > 0, std::to_string(at_range[range]) + " records at range " +
+                                         std::to_string(range) + " with the fault");
+    check(tb, missing == 0 && stray == 0,
+          "record flags and fields as the case sets them (" + std::to_string(missing) +
+              " missing, " + std::to_string(stray) + " unexpected)");
+    check(tb, (entries.summary_flags & 0x182) == item.summary_flags,
+          "summary tile, snapshot and format flags");
+    check(tb, snap_errors == flagged,
+          "CNT_SNAP_ERRORS counted " + std::to_string(snap_errors) + " failed snapshots");
+    check(tb, format_errors == format_flagged,
+          "CNT_FORMAT_ERRORS counted " + std::to_string(format_errors) + " transfers, expected " +
+              std::to_string(format_flagged));
+    total.add(check_mode_fields(tb, k));
+  }
+  tb.clear_error_regions();
+  ring_totals(tb);
+  report_tally(total);
+  quiet_checks(tb);
+}
+
+// A commit decided while a frame start waits for its slot goes to that frame.
+// Frames 0 and 1 run on the first configuration with a heavy angle stage, so
+// the frame start of frame 2 waits until frame 0 is done. The second
+// configuration changes the mode and is committed while it waits.
+void test_ddm_late_commit(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  bring_up(tb, scene, 12);
+  for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
+
+  // Write the second configuration once frame 0 has taken the first
+  tb.run_until([&] { return tb.apb_read(MRS_REG_FRAME_NEXT) >= 1; }, 5000000, "frame 0 admitted");
+  check(tb, !(tb.apb_read(MRS_REG_STATUS, 0) & 2), "set no longer armed after frame 0");
+  tb.write_config(scene.configs.at(1));
+
+  // Wait until frame 2 has waited for its slot for a while
+  uint32_t stall_start = 0, stall = 0, frame_next = 0;
+  bool counting = false;
+  uint64_t next_poll = 0;
+  tb.run_until(
+      [&] {
+        if (tb.now() < next_poll) return false;
+        next_poll = tb.now() + 32;
+        frame_next = tb.apb_read(MRS_REG_FRAME_NEXT);
+        stall = tb.apb_read(MRS_REG_CNT_STALL);
+        if (frame_next == 2 && !counting) {
+          counting = true;
+          stall_start = stall;
+        }
+        return frame_next > 2 || (counting && stall - stall_start >= 200);
+      },
+      20000000, "frame 2 waiting for its slot");
+  std::printf("frame 2 waits: FRAME_NEXT %u, CNT_STALL %u, %u cycles since frame 1 was admitted\n",
+              frame_next, stall, stall - stall_start);
+
+  // Commit and check that no frame was admitted across it
+  const uint32_t before = tb.apb_read(MRS_REG_FRAME_NEXT, 0);
+  const uint32_t model_before = mrs_model_frame_count(tb.model());
+  tb.commit(0);
+  const uint32_t after = tb.apb_read(MRS_REG_FRAME_NEXT, 0);
+  const uint32_t model_after = mrs_model_frame_count(tb.model());
+  const uint32_t stall_after = tb.apb_read(MRS_REG_CNT_STALL, 0);
+  check(tb, before == 2 && after == 2 && stall_after > stall,
+        "commit decided while frame 2 waits (FRAME_NEXT " + std::to_string(before) + " before, " +
+            std::to_string(after) + " after, CNT_STALL still moving)");
+  check(tb, model_before == 2 && model_after == 2,
+        "the model holds frame 2 waiting across the commit (" + std::to_string(model_before) +
+            " and " + std::to_string(model_after) + " frames admitted)");
+
+  wait_frames(tb, frames, 40000000);
+  drain_ring(tb);
+  std::string modes;
+  bool as_scene = true;
+  DdmTally total;
+  for (uint32_t k = 0; k < frames; k++) {
+    const bool expected = scene_config(scene, scene.frames[k].config)[MRS_CFG_MIMO_MODE] & 1;
+    as_scene = as_scene && frame_ddm(tb, k) == expected;
+    modes += std::string(k ? ", " : "") + (frame_ddm(tb, k) ? "DDM" : "TDM");
+    total.add(check_mode_fields(tb, k));
+  }
+  check(tb, as_scene, "frame modes " + modes + ", the waiting frame in the committed mode");
+  ring_totals(tb);
+  report_tally(total);
+  check(tb, total.records > 0, "DDM records were produced");
+  quiet_checks(tb);
+}
+
 // BFP image of a range cube written in the 16-bit layout, with zero blocks for
 // the missing slot of an odd N_tx
 std::vector<uint8_t> bfp_range_cube(const std::vector<uint8_t> &cube, const uint32_t *cfg) {
@@ -888,12 +1383,15 @@ int main(int argc, char **argv) {
       {"resets", test_resets},         {"late_config", test_late_config},
       {"bfp_geometry", test_bfp_geometry}, {"bfp_switch", test_bfp_switch},
       {"bfp_errors", test_bfp_errors},   {"resets_bfp", test_resets},
+      {"ddm_geometry", test_ddm_geometry}, {"ddm_switch", test_ddm_switch},
+      {"ddm_errors", test_ddm_errors},   {"resets_ddm", test_resets},
+      {"ddm_late_commit", test_ddm_late_commit},
   };
   if (test == "latency" || test == "latency_bfp") {
     test_preloaded(tb, scene, dir, Preloaded::latency);
   } else if (test == "latency_cap" || test == "latency_cap_bfp") {
     test_preloaded(tb, scene, dir, Preloaded::latency_cap);
-  } else if (test == "overflow" || test == "overflow_bfp") {
+  } else if (test == "overflow" || test == "overflow_bfp" || test == "overflow_ddm") {
     test_preloaded(tb, scene, dir, Preloaded::overflow);
   } else if (tests.count(test)) {
     tests.at(test)(tb, scene);

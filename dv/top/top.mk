@@ -160,3 +160,24 @@ top-latency_bfp latency-bfp: top-build $(TOP_SCENES)/latency_bfp/scene.txt
 
 top-latency_cap_bfp latency-cap-bfp: top-build $(TOP_SCENES)/latency_cap_bfp/scene.txt
 	$(call top_run,latency_cap_bfp,latency_cap_bfp,+watchdog=2000000 +progress=1000000)
+
+# Doppler-division MIMO. The tests that read back BFP cubes start from random
+# cube buffers, as the BFP tests do
+TOP_DDM_CI_TESTS := ddm_geometry ddm_switch ddm_errors resets_ddm ddm_late_commit
+TOP_CI_TESTS     += $(TOP_DDM_CI_TESTS)
+TOP_TESTS        += $(addprefix top-,$(TOP_DDM_CI_TESTS))
+
+TOP_ARGS_ddm_geometry    := +cube_check=1 +random_fill=1
+TOP_ARGS_ddm_switch      := +cube_check=1 +random_fill=1
+TOP_ARGS_ddm_errors      := +random_fill=1
+TOP_ARGS_resets_ddm      := +reset_list=0,4 +random_fill=1
+TOP_ARGS_ddm_late_commit := +cube_check=1
+
+.PHONY: $(addprefix top-,$(TOP_DDM_CI_TESTS)) top-overflow_ddm
+
+$(addprefix top-,$(TOP_DDM_CI_TESTS)): top-%: top-build $(TOP_SCENES)/%/scene.txt
+	$(call top_run,$*,$*,$(TOP_ARGS_$*))
+
+# List overflow from a preloaded range cube in a DDM frame, outside CI
+top-overflow_ddm: top-build $(TOP_SCENES)/overflow_ddm/scene.txt
+	$(call top_run,overflow_ddm,overflow_ddm,+watchdog=1000000)
