@@ -443,11 +443,11 @@ void Testbench::check_request(const char *channel, uint64_t addr, uint32_t id, u
   }
 }
 
-// Slot and configuration of the last four frames that the model admitted
+// Slot and configuration of the last frame that the model admitted in each slot
 std::vector<Testbench::Context> Testbench::recent_contexts() const {
   std::vector<Context> recent;
   const uint32_t count = mrs_model_frame_count(model_);
-  for (uint32_t back = 1; back <= 4 && back <= count; back++) {
+  for (uint32_t back = 1; back <= 2 && back <= count; back++) {
     Context context;
     context.slot = (count - back) & 1;
     if (mrs_model_frame_config(model_, count - back, context.cfg.data()))
@@ -457,10 +457,9 @@ std::vector<Testbench::Context> Testbench::recent_contexts() const {
 }
 
 // Configurations of the recent frames whose cube buffers hold addr, newest
-// first. The model admits a frame when its first beat is accepted, which can be
-// before the previous frame of that slot has finished its snapshot reads, so a
-// read may belong to either of the last two frames of the slot. While the port
-// guard drains after a reset, the frames from before the reset count too.
+// first. The model admits a frame only when the frame before it in the slot is
+// done, so every transfer belongs to the newest frame of its slot. While the
+// port guard drains after a reset, the frames from before the reset count too.
 std::vector<std::array<uint32_t, MRS_CFG_WORDS>> Testbench::buffer_contexts(uint64_t addr) const {
   std::vector<std::array<uint32_t, MRS_CFG_WORDS>> found;
   std::vector<Context> candidates = recent_contexts();
@@ -515,9 +514,10 @@ bool Testbench::read_length(uint64_t addr, uint32_t id, uint32_t beats) const {
   return false;
 }
 
-// Exponents of BFP cube writes, and the rules every written block keeps. A
-// Doppler-cube write can come from either of the last two frames of its slot,
-// so a write is taken only when every such frame is in the BFP format.
+// Exponents of BFP cube writes, and the rules every written block keeps. While
+// the guard drains after a reset a write can still belong to a frame from before
+// it, so a write is taken only when every frame whose buffers hold it is in the
+// BFP format.
 void Testbench::count_exponents(uint64_t addr, uint32_t id, const uint8_t *data, uint32_t beats) {
   if (id != 0 && id != 2) return;
   const auto contexts = buffer_contexts(addr);

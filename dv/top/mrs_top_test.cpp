@@ -623,9 +623,7 @@ void test_bfp_geometry(Testbench &tb, const Scene &scene) {
 
 // Frames back to back that change format while the previous frame is in its
 // angle stage. The configuration of frame k is committed after the block has
-// admitted frame k - 1 and before the frame start of k is accepted. A frame
-// start that waits for its slot is admitted by the model when it is accepted,
-// but by the block later, so a commit in between would reach different frames.
+// admitted frame k - 1 and before the frame start of k is accepted.
 void test_bfp_switch(Testbench &tb, const Scene &scene) {
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
   bring_up(tb, scene, 12);
