@@ -133,3 +133,29 @@ in the plan before design work.
      - high
      - Only blocks that the frame wrote are read and checked: loops below N_l, pairs below ceil(N_tx / 2) and groups below ceil(N_tx / 4). Every other block is zero without a read.
      - ``top-bfp_geometry`` (N_tx of 1, 3, 5, 7, 8 and 12 with N_l below 128 over cube buffers filled with random data), ``top-bfp_switch`` (16-bit and BFP frames on the same slots), ``test-mem``
+
+Doppler-division MIMO
+---------------------
+
+The change that adds DDM demultiplexing was reviewed in the same way, and both
+rows were fixed in the specification before design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R21
+     - The demultiplexer rounded its sums to 16 bits at one fixed scale. With that scale set for weak targets, a target that fills every slot (M = 12, one transmitter) clipped component by component and no flag showed it. With a scale that never clips, a 10 dB target was buried in its own rounding noise.
+     - high
+     - Each detection has its own exponent, taken from the leading one of the largest sum part, and every sum is rounded at that shift. The exponent goes with the row into the noise term of the DML1 residual test and into the beam SNR.
+     - ``test-snap`` (full-scale single transmitter at M = 12, rows of a few LSB), ``dml-single-ddm``, ``dml-pair-ddm``, ``top-ddm_geometry`` (beam SNR and the rest of every DDM record against the model, exponents up to 5)
+   * - R22
+     - The CFAR noise estimate of a DDM cell sums 16 M slot channels, but each demultiplexed channel carries the noise of M of them. With the TDM conversion the noise term was 10.8 to 13.3 dB off at M = 12, and only 74% to 87% of pairs at 20 dB requested the two-target hypothesis.
+     - high
+     - The noise per channel of a DDM row is N x 2^(-2e) / 16. The factor 2^(-2e) is applied in the residual test and the beam SNR, the channel count stays in ``DML_TAU_NOISE`` (4,104 for a DDM frame), and the model does the same.
+     - ``dml-pair-ddm``, ``test-dml``, ``top-ddm_geometry``

@@ -264,3 +264,62 @@ target.
      - ``sqnr-bfp``, ``dml-single-bfp``, ``dml-pair-bfp``, ``latency-bfp``,
        ``latency-cap-bfp`` (not CI)
      -
+   * - ``MIMO_MODE``, ``N_DDM`` and ``DDM_WEAK``: reset values, fields, byte
+       strobes, commits of DDM geometry outside ``M`` of 2 to 12 and ``N_ddm``
+       of 1 to ``M - 1`` refused, ``N_DDM`` not checked in a TDM commit
+     - interface, MIMO mode and Registers
+     - ``top-ddm_geometry``
+     -
+   * - Mode of each frame at its admission, DDM frames of every ``M`` from 2 to
+       12, ``N_ddm`` of 1 and ``M - 1``, ``N_l`` below 128, both formats over
+       random cube buffers, both cubes compared
+     - interface, MIMO mode
+     - ``top-ddm_geometry`` (``M`` of 2, 3, 7 and 12), ``top-ddm_switch`` (4),
+       ``top-ddm_errors`` (5, 6, 8 and 9), ``top-resets_ddm`` (10),
+       ``top-ddm_late_commit`` (11)
+     - ``mrs_ddm_cover.admitted_tdm``, ``admitted_ddm``, ``ddm_sub_bands_2`` to
+       ``ddm_sub_bands_12``
+   * - Demultiplexer sums, exponent and rounding, band power, rotation and its
+       wrap past ``M - 1``, weak flag, channel order, full Doppler index
+     - datapath, DDM demultiplexer
+     - ``test-snap``, ``top-model`` (model against the DFT across slots),
+       ``top-ddm_geometry``
+     - ``mrs_ddm_cover.ddm_rotation_wraps``, ``ddm_weak_rotation``,
+       ``ddm_exponent_high``
+   * - Snapshot of zeros in a DDM frame: exponent -16, weak rotation, rotation 0
+     - datapath, DDM demultiplexer
+     - ``top-ddm_errors``
+     - ``mrs_ddm_cover.ddm_exponent_low``
+   * - DDM exponent in the beam SNR and in the noise term of the DML1 residual
+       test
+     - datapath, Beamformer and DML
+     - ``test-bf``, ``test-dml``, ``top-ddm_geometry`` (records with a nonzero
+       exponent bit for bit), ``dml-single-ddm``, ``dml-pair-ddm`` (not CI)
+     -
+   * - Record fields ``doppler_full``, ``rotation`` and ``ddm_exp``, record flag
+       7, summary flag 9, all zero in TDM
+     - interface, MIMO mode and Descriptor ring
+     - ``test-pcw``, every ``top-ddm_*`` test and ``top-resets_ddm`` (each
+       record against the model and against the rules of its mode)
+     -
+   * - Snapshot read error, BFP snapshot format error and tile read error in a
+       DDM frame: flags, counters, rotation and exponent 0, full Doppler index
+       equal to the signed folded bin
+     - interface, MIMO mode and Errors
+     - ``top-ddm_errors``
+     -
+   * - TDM and DDM frames in flight together in both orders and both formats,
+       with an angle stage overlapping the acquisition and the Doppler stage of
+       a frame in the other mode
+     - interface, MIMO mode and Sequencing
+     - ``top-ddm_switch``
+     - ``mrs_ddm_cover.mode_change_in_flight``
+   * - Commit decided while a frame start waits for its slot, which the waiting
+       frame takes
+     - interface, Configuration and Meeting points
+     - ``top-ddm_late_commit``
+     -
+   * - ``rst_n`` alone in a DDM frame, list overflow in a DDM frame
+     - interface, Resets
+     - ``top-resets_ddm``, ``top-overflow_ddm`` (not CI)
+     -
