@@ -276,7 +276,7 @@ target.
      - interface, MIMO mode
      - ``top-ddm_geometry`` (``M`` of 2, 3, 7 and 12), ``top-ddm_switch`` (4),
        ``top-ddm_errors`` (5, 6, 8 and 9), ``top-resets_ddm`` (10),
-       ``top-ddm_late_commit`` (11)
+       ``top-ddm_late_commit`` (11), ``top-ddm_sweep`` (every ``M``, not CI)
      - ``mrs_ddm_cover.admitted_tdm``, ``admitted_ddm``, ``ddm_sub_bands_2`` to
        ``ddm_sub_bands_12``
    * - Demultiplexer sums, exponent and rounding, band power, rotation and its

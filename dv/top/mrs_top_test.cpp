@@ -1383,7 +1383,7 @@ int main(int argc, char **argv) {
       {"bfp_errors", test_bfp_errors},   {"resets_bfp", test_resets},
       {"ddm_geometry", test_ddm_geometry}, {"ddm_switch", test_ddm_switch},
       {"ddm_errors", test_ddm_errors},   {"resets_ddm", test_resets},
-      {"ddm_late_commit", test_ddm_late_commit},
+      {"ddm_late_commit", test_ddm_late_commit}, {"ddm_sweep", test_ddm_geometry},
   };
   if (test == "latency" || test == "latency_bfp") {
     test_preloaded(tb, scene, dir, Preloaded::latency);

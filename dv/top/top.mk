@@ -173,7 +173,7 @@ TOP_ARGS_ddm_errors      := +random_fill=1
 TOP_ARGS_resets_ddm      := +reset_list=0,4 +random_fill=1
 TOP_ARGS_ddm_late_commit := +cube_check=1
 
-.PHONY: $(addprefix top-,$(TOP_DDM_CI_TESTS)) top-overflow_ddm
+.PHONY: $(addprefix top-,$(TOP_DDM_CI_TESTS)) top-overflow_ddm top-ddm_sweep
 
 $(addprefix top-,$(TOP_DDM_CI_TESTS)): top-%: top-build $(TOP_SCENES)/%/scene.txt
 	$(call top_run,$*,$*,$(TOP_ARGS_$*))
@@ -181,3 +181,7 @@ $(addprefix top-,$(TOP_DDM_CI_TESTS)): top-%: top-build $(TOP_SCENES)/%/scene.tx
 # List overflow from a preloaded range cube in a DDM frame, outside CI
 top-overflow_ddm: top-build $(TOP_SCENES)/overflow_ddm/scene.txt
 	$(call top_run,overflow_ddm,overflow_ddm,+watchdog=1000000)
+
+# Every sub-band count with one and M - 1 transmitters, in turn, outside CI
+top-ddm_sweep: top-build $(TOP_SCENES)/ddm_sweep/scene.txt
+	$(call top_run,ddm_sweep,ddm_sweep,+cube_check=1 +random_fill=1)
