@@ -212,9 +212,10 @@ struct DdmTally {
 };
 
 // Check the DDM fields of one frame's records and summary against the rules of
-// its mode, independently of the model: all zero in TDM; in DDM a rotation below
-// M, an exponent from -16 to 6, the full Doppler index from the folded bin and
-// the rotation, and the fixed values of a failed snapshot
+// its mode, without the model. TDM records have them all zero. A DDM record has
+// a rotation below M, an exponent from -16 to 6 and a full Doppler index that
+// follows from its folded bin and rotation, unless its snapshot failed, which
+// gives fixed values.
 DdmTally check_mode_fields(Testbench &tb, uint32_t frame) {
   DdmTally tally;
   uint32_t cfg[MRS_CFG_WORDS] = {};
