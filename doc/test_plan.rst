@@ -268,7 +268,7 @@ target.
        strobes, commits of DDM geometry outside ``M`` of 2 to 12 and ``N_ddm``
        of 1 to ``M - 1`` refused, ``N_DDM`` not checked in a TDM commit
      - interface, MIMO mode and Registers
-     - ``top-ddm_geometry``
+     - ``test-ctrl``, ``top-ddm_geometry``
      -
    * - Mode of each frame at its admission, DDM frames of every ``M`` from 2 to
        12, ``N_ddm`` of 1 and ``M - 1``, ``N_l`` below 128, both formats over
