@@ -29,26 +29,35 @@ uint32_t entry_field(const uint32_t *words, int hi, int lo) {
   return value;
 }
 
+int32_t signed_field(const uint32_t *words, int hi, int lo) {
+  const int width = hi - lo + 1;
+  const uint32_t value = entry_field(words, hi, lo);
+  return static_cast<int32_t>(value << (32 - width)) >> (32 - width);
+}
+
 std::string describe_entry(const uint32_t *words) {
-  char text[512];
+  char text[640];
   const uint32_t kind = entry_field(words, 31, 30);
   if (kind == 1) {
     std::snprintf(text, sizeof text,
                   "record frame %u seq %u range %u doppler %u count %u flags 0x%02x az %u frac %d "
-                  "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x",
+                  "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x "
+                  "doppler_full %d rotation %u ddm_exp %d",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 39, 32),
                   entry_field(words, 46, 40), entry_field(words, 49, 48), entry_field(words, 63, 56),
                   entry_field(words, 71, 64), int8_t(entry_field(words, 79, 72)),
                   entry_field(words, 87, 80), entry_field(words, 98, 96),
                   int8_t(entry_field(words, 111, 104)), entry_field(words, 120, 112),
-                  entry_field(words, 136, 128), entry_field(words, 159, 144));
+                  entry_field(words, 136, 128), entry_field(words, 159, 144),
+                  signed_field(words, 171, 160), entry_field(words, 179, 176),
+                  signed_field(words, 188, 184));
   } else if (kind == 2) {
     std::snprintf(text, sizeof text,
                   "summary frame %u seq %u records %u total %u drops %u failed %u requests %u "
                   "flags 0x%03x range_sat %u doppler_sat %u read_errors %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 44, 32),
                   entry_field(words, 63, 48), entry_field(words, 79, 64), entry_field(words, 95, 80),
-                  entry_field(words, 108, 96), entry_field(words, 120, 112),
+                  entry_field(words, 108, 96), entry_field(words, 121, 112),
                   entry_field(words, 143, 128), entry_field(words, 159, 144),
                   entry_field(words, 175, 160));
   } else {
@@ -201,12 +210,13 @@ void Testbench::note_fields(const uint32_t *words, const uint32_t *expected) {
       {"frame/seq", 28, 0},  {"range", 39, 32},     {"doppler", 46, 40},   {"count", 49, 48},
       {"flags.edge", 56, 56}, {"flags.read_error", 57, 57}, {"flags.requested", 58, 58},
       {"flags.capped", 59, 59}, {"flags.sat", 60, 60}, {"flags.tile", 61, 61},
-      {"flags.format", 62, 62},
+      {"flags.format", 62, 62}, {"flags.weak", 63, 63},
       {"az_index", 71, 64},  {"az_frac", 79, 72},   {"az_index2", 87, 80}, {"el_beam", 98, 96},
-      {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144}};
+      {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144},
+      {"doppler_full", 171, 160}, {"rotation", 179, 176}, {"ddm_exp", 188, 184}};
   static const Field summary[] = {
       {"frame/seq", 28, 0},  {"records", 44, 32},  {"total", 63, 48},      {"drops", 79, 64},
-      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 120, 112},
+      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 121, 112},
       {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160}};
   const bool is_record = (expected[0] >> 30) == 1;
   const Field *fields = is_record ? record : summary;
@@ -433,11 +443,11 @@ void Testbench::check_request(const char *channel, uint64_t addr, uint32_t id, u
   }
 }
 
-// Slot and configuration of the last four frames that the model admitted
+// Slot and configuration of the last frame that the model admitted in each slot
 std::vector<Testbench::Context> Testbench::recent_contexts() const {
   std::vector<Context> recent;
   const uint32_t count = mrs_model_frame_count(model_);
-  for (uint32_t back = 1; back <= 4 && back <= count; back++) {
+  for (uint32_t back = 1; back <= 2 && back <= count; back++) {
     Context context;
     context.slot = (count - back) & 1;
     if (mrs_model_frame_config(model_, count - back, context.cfg.data()))
@@ -447,10 +457,9 @@ std::vector<Testbench::Context> Testbench::recent_contexts() const {
 }
 
 // Configurations of the recent frames whose cube buffers hold addr, newest
-// first. The model admits a frame when its first beat is accepted, which can be
-// before the previous frame of that slot has finished its snapshot reads, so a
-// read may belong to either of the last two frames of the slot. While the port
-// guard drains after a reset, the frames from before the reset count too.
+// first. The model admits a frame only when the frame before it in the slot is
+// done, so every transfer belongs to the newest frame of its slot. While the
+// port guard drains after a reset, the frames from before the reset count too.
 std::vector<std::array<uint32_t, MRS_CFG_WORDS>> Testbench::buffer_contexts(uint64_t addr) const {
   std::vector<std::array<uint32_t, MRS_CFG_WORDS>> found;
   std::vector<Context> candidates = recent_contexts();
@@ -505,9 +514,10 @@ bool Testbench::read_length(uint64_t addr, uint32_t id, uint32_t beats) const {
   return false;
 }
 
-// Exponents of BFP cube writes, and the rules every written block keeps. A
-// Doppler-cube write can come from either of the last two frames of its slot,
-// so a write is taken only when every such frame is in the BFP format.
+// Exponents of BFP cube writes, and the rules every written block keeps. While
+// the guard drains after a reset a write can still belong to a frame from before
+// it, so a write is taken only when every frame whose buffers hold it is in the
+// BFP format.
 void Testbench::count_exponents(uint64_t addr, uint32_t id, const uint8_t *data, uint32_t beats) {
   if (id != 0 && id != 2) return;
   const auto contexts = buffer_contexts(addr);
