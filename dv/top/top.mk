@@ -62,6 +62,26 @@ dml-pair-bfp: $(TOP_BUILD)/libmrs_model.so
 	@echo "== dml-pair-bfp: two-target decisions in the BFP format"
 	$(PYTHON) dv/model/dml_bfp.py pair $<
 
+# DML figures of DDM frames from the model, outside CI: slot snapshots through the
+# demultiplexer, in the 16-bit format and through the Doppler-cube blocks
+.PHONY: dml-single-ddm dml-pair-ddm ddm-rotation dml-psnr-ddm
+
+dml-single-ddm: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-single-ddm: single-target argmax in DDM frames"
+	$(PYTHON) dv/model/dml_ddm.py single $<
+
+dml-pair-ddm: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-pair-ddm: two-target decisions in DDM frames"
+	$(PYTHON) dv/model/dml_ddm.py pair $<
+
+ddm-rotation: $(TOP_BUILD)/libmrs_model.so
+	@echo "== ddm-rotation: demultiplexer rotation of single targets"
+	$(PYTHON) dv/model/dml_ddm.py rotation $<
+
+dml-psnr-ddm: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-psnr-ddm: scalar-product PSNR of DDM rows"
+	$(PYTHON) dv/model/dml_ddm.py psnr $<
+
 # Testbench around mrs_top
 $(TOP_BUILD)/obj/mrs_top_tb: $(TOP_MODEL_SRC) $(TOP_HARNESS_SRC) $(TOP_HEADERS) $(TOP_RTL_SRC)
 	@mkdir -p $(TOP_BUILD)/obj
