@@ -250,8 +250,9 @@ class Chain:
         x = channels[self.row_channel] * self.row_gain
         single = self.reference.single(x)[0]
         noise = float(self.lib.mrs_nci_decode(noise_word))
-        decision = self.reference.decide(x, noise, self.thresholds)[:3]
-        return rotation, single, tuple(int(v) for v in decision)
+        result = self.reference.decide(x, noise, self.thresholds)
+        wanted = int(result[4] is not None)
+        return rotation, single, tuple(int(v) for v in result[:3]), wanted
 
     def noise_word(self, sigma2):
         """CFAR noise of a DDM cell, which sums the power of 16 M slot channels"""
@@ -273,6 +274,7 @@ def run_single(lib, cases, rng):
     for spec in cases["configs"]:
         chain = Chain(lib, cases, spec["m"], spec["n_ddm"])
         total = {name: [0, 0, 0] for name in FORMATS}
+        exact_wanted = 0
         count = 0
         for level in spec["levels"]:
             tally = {name: [0, 0, 0] for name in FORMATS}
@@ -283,7 +285,8 @@ def run_single(lib, cases, rng):
                 words, folded, _, _ = chain.snapshot([(u, amplitude)], chain.doppler(rng),
                                                      sigma2, rng)
                 noise_word = chain.noise_word(sigma2)
-                single = chain.exact(words, noise_word)[1]
+                _, single, _, wanted = chain.exact(words, noise_word)
+                exact_wanted += wanted
                 for name, snapshot in formats(chain, words):
                     _, word, _ = chain.model(snapshot, folded, noise_word)
                     index = (word >> 11) & 0xFF
@@ -302,7 +305,7 @@ def run_single(lib, cases, rng):
             rate = 100.0 * equal / count
             print(f"dml-single-ddm: {chain.name()}, {name} format, {count} targets, argmax "
                   f"equal {rate:.2f}% (target 99), beyond one index {far} (target 0), "
-                  f"two-target requests {requested}")
+                  f"two-target requests {requested} (double precision {exact_wanted})")
             failed |= rate < 99.0 or far > 0
     return 1 if failed else 0
 
