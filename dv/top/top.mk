@@ -180,3 +180,25 @@ top-latency_bfp latency-bfp: top-build $(TOP_SCENES)/latency_bfp/scene.txt
 
 top-latency_cap_bfp latency-cap-bfp: top-build $(TOP_SCENES)/latency_cap_bfp/scene.txt
 	$(call top_run,latency_cap_bfp,latency_cap_bfp,+watchdog=2000000 +progress=1000000)
+
+# Full-size latency runs of DDM frames (M = 12, N_ddm = 11), outside CI. The DDM
+# range cube is written before the scene, because the scene generator preloads
+# TDM cubes only
+TOP_DDM_PRELOADED := latency_ddm latency_ddm_bfp latency_cap_ddm
+
+.PHONY: top-latency_ddm latency-ddm top-latency_ddm_bfp latency-ddm-bfp
+.PHONY: top-latency_cap_ddm latency-cap-ddm
+
+$(TOP_DDM_PRELOADED:%=$(TOP_SCENES)/%/scene.txt): $(TOP_SCENES)/%/scene.txt: \
+    $(TOP_CASES)/top_%.json $(TOP_SCENE_SRC) dv/model/ddm_range_cube.py
+	$(PYTHON) dv/model/ddm_range_cube.py $< $(dir $@)
+	$(PYTHON) dv/scenes/mrs_scene.py $< $(dir $@)
+
+top-latency_ddm latency-ddm: top-build $(TOP_SCENES)/latency_ddm/scene.txt
+	$(call top_run,latency_ddm,latency_ddm,+watchdog=2000000)
+
+top-latency_ddm_bfp latency-ddm-bfp: top-build $(TOP_SCENES)/latency_ddm_bfp/scene.txt
+	$(call top_run,latency_ddm_bfp,latency_ddm_bfp,+watchdog=2000000)
+
+top-latency_cap_ddm latency-cap-ddm: top-build $(TOP_SCENES)/latency_cap_ddm/scene.txt
+	$(call top_run,latency_cap_ddm,latency_cap_ddm,+watchdog=2000000 +progress=1000000)
