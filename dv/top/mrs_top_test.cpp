@@ -1386,9 +1386,9 @@ int main(int argc, char **argv) {
       {"ddm_errors", test_ddm_errors},   {"resets_ddm", test_resets},
       {"ddm_late_commit", test_ddm_late_commit}, {"ddm_sweep", test_ddm_geometry},
   };
-  if (test == "latency" || test == "latency_bfp") {
+  if (test == "latency" || test == "latency_bfp" || test == "latency_ddm" || test == "latency_ddm_bfp") {
     test_preloaded(tb, scene, dir, Preloaded::latency);
-  } else if (test == "latency_cap" || test == "latency_cap_bfp") {
+  } else if (test == "latency_cap" || test == "latency_cap_bfp" || test == "latency_cap_ddm") {
     test_preloaded(tb, scene, dir, Preloaded::latency_cap);
   } else if (test == "overflow" || test == "overflow_bfp" || test == "overflow_ddm") {
     test_preloaded(tb, scene, dir, Preloaded::overflow);

@@ -62,6 +62,26 @@ dml-pair-bfp: $(TOP_BUILD)/libmrs_model.so
 	@echo "== dml-pair-bfp: two-target decisions in the BFP format"
 	$(PYTHON) dv/model/dml_bfp.py pair $<
 
+# DML figures of DDM frames from the model, outside CI: slot snapshots through the
+# demultiplexer, in the 16-bit format and through the Doppler-cube blocks
+.PHONY: dml-single-ddm dml-pair-ddm ddm-rotation dml-psnr-ddm
+
+dml-single-ddm: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-single-ddm: single-target argmax in DDM frames"
+	$(PYTHON) dv/model/dml_ddm.py single $<
+
+dml-pair-ddm: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-pair-ddm: two-target decisions in DDM frames"
+	$(PYTHON) dv/model/dml_ddm.py pair $<
+
+ddm-rotation: $(TOP_BUILD)/libmrs_model.so
+	@echo "== ddm-rotation: demultiplexer rotation of single targets"
+	$(PYTHON) dv/model/dml_ddm.py rotation $<
+
+dml-psnr-ddm: $(TOP_BUILD)/libmrs_model.so
+	@echo "== dml-psnr-ddm: scalar-product PSNR of DDM rows"
+	$(PYTHON) dv/model/dml_ddm.py psnr $<
+
 # Testbench around mrs_top
 $(TOP_BUILD)/obj/mrs_top_tb: $(TOP_MODEL_SRC) $(TOP_HARNESS_SRC) $(TOP_HEADERS) $(TOP_RTL_SRC)
 	@mkdir -p $(TOP_BUILD)/obj
@@ -185,3 +205,25 @@ top-overflow_ddm: top-build $(TOP_SCENES)/overflow_ddm/scene.txt
 # Every sub-band count with one and M - 1 transmitters, in turn, outside CI
 top-ddm_sweep: top-build $(TOP_SCENES)/ddm_sweep/scene.txt
 	$(call top_run,ddm_sweep,ddm_sweep,+cube_check=1 +random_fill=1)
+
+# Full-size latency runs of DDM frames (M = 12, N_ddm = 11), outside CI. The DDM
+# range cube is written before the scene, because the scene generator preloads
+# TDM cubes only
+TOP_DDM_PRELOADED := latency_ddm latency_ddm_bfp latency_cap_ddm
+
+.PHONY: top-latency_ddm latency-ddm top-latency_ddm_bfp latency-ddm-bfp
+.PHONY: top-latency_cap_ddm latency-cap-ddm
+
+$(TOP_DDM_PRELOADED:%=$(TOP_SCENES)/%/scene.txt): $(TOP_SCENES)/%/scene.txt: \
+    $(TOP_CASES)/top_%.json $(TOP_SCENE_SRC) dv/model/ddm_range_cube.py
+	$(PYTHON) dv/model/ddm_range_cube.py $< $(dir $@)
+	$(PYTHON) dv/scenes/mrs_scene.py $< $(dir $@)
+
+top-latency_ddm latency-ddm: top-build $(TOP_SCENES)/latency_ddm/scene.txt
+	$(call top_run,latency_ddm,latency_ddm,+watchdog=2000000)
+
+top-latency_ddm_bfp latency-ddm-bfp: top-build $(TOP_SCENES)/latency_ddm_bfp/scene.txt
+	$(call top_run,latency_ddm_bfp,latency_ddm_bfp,+watchdog=2000000)
+
+top-latency_cap_ddm latency-cap-ddm: top-build $(TOP_SCENES)/latency_cap_ddm/scene.txt
+	$(call top_run,latency_cap_ddm,latency_cap_ddm,+watchdog=2000000 +progress=1000000)
