@@ -15,7 +15,7 @@ changed by these results. None of these issues corrupts data or hangs the block.
      - 1,025.2 cycles per tile against 1,024 (``make doppler-rate``), after two
        attempts. The steady state is 1,024.0; the first tile load and the last
        drain add about 1,900 cycles per frame. The BFP format gives 1,025.1
-       cycles per 4,096 samples over a whole frame and 1,024.0 in steady state
+       cycles per 4,096 samples over a whole frame and 1,024.1 in steady state
        (``make doppler-rate-bfp``), for the same reason.
    * - Doppler buffer size
      - The Doppler unit holds about 1.03 Mbit of RAM against 768 kbit in the

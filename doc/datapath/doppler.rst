@@ -252,7 +252,7 @@ last pass, about 1,900 cycles per frame.
      - 1,024.0
    * - one read beat and one write beat per cycle
      - 1,025.2
-     - 1,024.0
+     - 1,023.9
 
 You can measure both with ``make doppler-rate``.
 
@@ -335,7 +335,7 @@ samples, which is half a BFP tile. You can measure both with
      - Cycles per 4,096 samples, steady state
    * - one beat per cycle, shared by reads and writes
      - 1,025.1
-     - 1,024.0
+     - 1,024.1
    * - one read beat and one write beat per cycle
      - 1,025.0
      - 1,023.9
