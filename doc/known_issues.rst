@@ -48,16 +48,56 @@ changed by these results. None of these issues corrupts data or hangs the block.
        offset and expects every macro's pins on its left edge. It stops with an
        error for a macro of another shape.
    * - Gate-level test length
-     - The synthesized block runs two short top-level cases, one in each cube
-       format (``make gate-test``, two frames each, about 21 minutes side by
+     - The synthesized block runs three short top-level cases, one in each
+       cube format and one in DDM (``make gate-test``, two frames each, side by
        side). Longer cases were not run on the netlist.
-   * - Reference model admission
-     - The model takes a frame as admitted when its frame start is accepted on
-       the stream, while the block admits it only when its slot is free. A
-       commit that lands while a frame start waits in the input buffer is
-       therefore given to that frame by the block and to the next frame by the
-       model. The top-level tests commit only when no frame start waits, so
-       they do not exercise this case.
+   * - Whole-block synthesis at medium effort
+     - ``make synth SYNTH_EFFORT=medium`` misses 600 MHz by 7.7 ps on the low
+       partial product of a Doppler twiddle rotation, after two attempts
+       (the range FFT twiddle multiply, then the APB request, the CFAR
+       multiplier, the port guard and the Doppler rotations). At high effort,
+       the default, the block meets by 0.011 ps by the estimate and 1 ps by
+       the summary of synthesis (``make synth``), so it has no margin beyond
+       the 5% derate. Every unit meets in its own run and in layout.
+   * - Published synthesis figure of release 1.1
+     - Release 1.1 gave the whole block as met by +0.02 ps. That figure was
+       the layout estimate alone, and the summary of synthesis for the same
+       RTL said that the clock was missed by 34 ps on the APB write path. The
+       synthesis script now reports the worse of the two (see
+       ``syn/README.rst``).
+   * - Reset gate of the AXI outputs
+     - The specified gate from ``axi_rst_n`` to the AXI VALID and READY outputs
+       is a port-to-port path with 296 ps under the SDC's port budgets. Its
+       slack moves between +65 and -86 ps from one synthesis run to the next
+       without any change of the guard, because the RTL is already one gate.
+   * - Adds wider than 32 bits
+     - The NCI accumulator of the Doppler unit has adds of 33 to 39 bits in
+       one stage, and the final carry chains of three multipliers in the DDM
+       lanes are 34 and 35 bits wide. They meet timing in synthesis and
+       layout, but break the rule of one 32-bit add per stage.
+   * - Snapshot unit area
+     - The demultiplexer's 16 lanes, each with a three-multiply complex
+       product, take the snapshot unit from 27,934 to 93,850 cells after
+       synthesis (``make synth-unit UNIT=snap``).
+   * - DDM request rate and noise exponent
+     - ``make dml-single-ddm`` prints how many 10 dB single targets request
+       the two-target hypothesis (2 of 900 at M = 12, as many as double
+       precision), but no target bounds it. The single- and two-target
+       figures barely change when the exponent is left out of the noise term
+       (then 750 of 900 single targets request it), so only that count shows
+       such a fault, and the top-level tests catch it through the bit-exact
+       records.
+   * - Demultiplexer proofs
+     - The formal proof of the rotation pick covers M of 2 to 4, with some
+       bits of the band powers free, and assumes that a frame starts only
+       while the pick is idle. The rotated channel order, the hand-over of the
+       result buffer, the band-power unit and the full Doppler index are
+       checked by simulation and assertions only.
+   * - Stage overlap in the DDM switch test
+     - ``top-ddm_switch`` checks that the angle stage of one mode overlaps the
+       acquisition of the other. Whether it does depends on the stage times of
+       its short frames, so a change of unit latencies can make the check fail
+       without a fault, and the case must then be retuned.
    * - Lines that coverage cannot count
      - Verilator places the counter of a block after its ``return``, so lines in
        functions that return from inside ``if`` or ``case`` are never counted
