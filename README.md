@@ -98,13 +98,15 @@ Other targets measure the figures below or run longer checks: `sqnr`,
 `sqnr-bfp`, `doppler-rate`, `doppler-rate-bfp`, `dml-psnr`, `dml-single`,
 `dml-single-bfp`, `dml-pair`, `dml-pair-bfp`, `dml-sweep`, `latency`,
 `latency-bfp`, `latency-cap`, `latency-cap-bfp`, `top-overflow`,
-`top-overflow_bfp`, `top-resets-all`, `top-model-full`, `synth`,
+`top-overflow_bfp`, `dml-single-ddm`, `dml-pair-ddm`, `ddm-rotation`,
+`dml-psnr-ddm`, `latency-ddm`, `latency-ddm-bfp`, `latency-cap-ddm`,
+`top-overflow_ddm`, `top-ddm_sweep`, `top-resets-all`, `top-model-full`, `synth`,
 `synth-unit UNIT=<unit>`, `pnr UNIT=<unit>`, `equiv UNIT=<unit>`, `gate-test`
 and `gate-xstart`.
 
 ## Layout
 
-The block has about 878,000 cells, so layout takes it unit by unit, every unit
+The block has about 960,000 cells, so layout takes it unit by unit, every unit
 at full size, from one configuration and one SDC file (`syn/layout/config.mk`
 and `syn/mrs_top.sdc`). Each unit is synthesized in its place inside `mrs_top`
 and laid out alone, with the block's port budgets on its ports. The range FFT
@@ -120,17 +122,17 @@ changed.
 
 | Unit | Layout cells | RAM macros | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| dml2 | 295,684 | 144 | 0 | 135.2 | 10.1 | 520.6 | 9.5 | equivalent | b853e35 |
-| dml1 | 216,402 | 16 | 0 | 81.7 | 30.6 | 218.2 | 14.7 | equivalent | b853e35 |
-| doppler | 192,327 | 98 | 0 | 58.3 | 38.3 | 578.3 | 10.1 | equivalent | 0a4f26f |
-| range_fft | 87,000 | 77 | 0 | 123.7 | 41.7 | 601.3 | 12.3 | equivalent | e8e33a0 |
-| cfar | 48,194 | 144 | 0 | 83.4 | 39.7 | 491.3 | 12.7 | equivalent | b853e35 |
-| snap | 34,414 | 15 | 0 | 139.7 | 37.2 | 529.0 | 14.6 | equivalent | 24a99d0 |
-| mem | 34,024 | 0 | 0 | 163.5 | 38.5 | 228.2 | 20.8 | equivalent | 0a4f26f |
-| bf | 33,464 | 1 | 0 | 169.7 | 37.1 | 690.9 | 12.0 | equivalent | b853e35 |
-| ingest | 16,255 | 2 | 0 | 176.7 | 42.4 | 235.6 | 13.8 | equivalent | b853e35 |
-| ctrl | 8,461 | 0 | 0 | 110.5 | 46.4 | 226.3 | 25.7 | equivalent | 24a99d0 |
-| pcw | 3,916 | 0 | 0 | 114.1 | 50.0 | 204.6 | 23.0 | equivalent | 24a99d0 |
+| dml2 | 298,805 | 144 | 0 | 125.8 | 5.4 | 500.8 | 6.9 | equivalent | 4f6dcf8 |
+| dml1 | 216,837 | 16 | 0 | 67.2 | 34.6 | 214.7 | 13.6 | equivalent | ef67aff |
+| doppler | 204,751 | 98 | 0 | 115.0 | 22.2 | 595.9 | 9.1 | equivalent | 2a7921d |
+| snap | 106,323 | 17 | 0 | 96.4 | 34.0 | 194.1 | 13.4 | equivalent | 4f6dcf8 |
+| range_fft | 87,882 | 77 | 0 | 191.2 | 47.3 | 605.7 | 17.0 | equivalent | ef67aff |
+| cfar | 49,446 | 144 | 0 | 122.7 | 29.7 | 503.4 | 12.4 | equivalent | 501eff4 |
+| mem | 34,129 | 0 | 0 | 178.7 | 21.9 | 233.4 | 21.1 | equivalent | 501eff4 |
+| bf | 33,200 | 1 | 0 | 158.7 | 40.5 | 694.6 | 11.9 | equivalent | ef67aff |
+| ingest | 16,315 | 2 | 0 | 155.4 | 43.5 | 227.9 | 12.2 | equivalent | 4f6dcf8 |
+| ctrl | 9,029 | 0 | 0 | 105.6 | 45.0 | 209.2 | 21.9 | equivalent | 4f6dcf8 |
+| pcw | 4,020 | 0 | 0 | 115.3 | 53.2 | 206.8 | 24.4 | equivalent | fc0b0a5 |
 
 ## Measured results
 
