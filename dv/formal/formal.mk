@@ -8,13 +8,18 @@ FORMAL_SMALL_PKG := $(FORMAL_BUILD)/small/mrs_pkg.sv
 FORMAL_JOBS := fifo:depth1 fifo:depth3 fifo:depth4 fifo:depth16 \
                div:n8_d4_q4 div:n10_d6_q4 div:n6_d6_q6 \
                snap:full guard:prove ring:prove select:prove cfar:bmc bfp:prove \
-               pick:m4
+               pick:m4 row:prove
 
-.PHONY: formal
+.PHONY: formal formal-row
 
 formal: $(FORMAL_SMALL_PKG)
 	@echo "== formal: $(words $(FORMAL_JOBS)) jobs"
 	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) $(FORMAL_JOBS)
+
+# Row exponent proof alone
+formal-row:
+	@echo "== formal: row exponent proof"
+	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) row:prove
 
 formal-sim: $(FORMAL_SMALL_PKG)
 
