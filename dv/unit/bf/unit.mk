@@ -31,7 +31,7 @@ test-bf: $(BF_SIM) $(BF_BUILD)/vectors/params.txt
 
 # Log2 table of the SNR against the model, both widths in use
 BF_LOG2_SIM  := $(BF_BUILD)/log2_obj/Vtb_log2
-BF_LOG2_SRCS := rtl/common/mrs_log2.sv dv/unit/bf/tb_log2.sv
+BF_LOG2_SRCS := rtl/pkg/mrs_pkg.sv rtl/common/mrs_log2.sv dv/unit/bf/tb_log2.sv
 
 $(BF_LOG2_SIM): $(BF_LOG2_SRCS) dv/unit/bf/unit.mk
 	@echo "== bf: log2 build"

@@ -136,45 +136,39 @@ changed.
 
 ## Measured results
 
-The format column names the cube format that a figure belongs to. Accuracy
-figures marked as model figures come from the bit-accurate reference model,
-whose DML and cube arithmetic the top-level tests check bit for bit against the
-RTL.
+The format column names the cube format and, for a DDM figure, the MIMO mode;
+a figure without DDM is a TDM frame. Accuracy figures marked as model figures
+come from the bit-accurate reference model, whose DML, demultiplexer and cube
+arithmetic the top-level tests check bit for bit against the RTL.
 
 | Figure | Format | Target | Measured | Make target |
 | --- | --- | --- | --- | --- |
 | Range-Doppler chain SQNR, off-bin full-scale tone, slot 11 near Doppler 63 | 16-bit | at least 70 dB | 74.46 dB | `sqnr` |
-| Range-Doppler chain SQNR, worst channel over 60 tones (0 to -30 dB, five range and Doppler bin offsets, two phases) | BFP | at least 38 dB | 37.18 dB, missed (see known issues); 39.13 dB over all channels together; range-cube encode alone 42.00 dB, Doppler-cube encode alone 38.99 dB | `sqnr-bfp` |
+| Range-Doppler chain SQNR, worst channel over 60 tones (0 to -30 dB, five range and Doppler bin offsets, two phases) | BFP | at least 38 dB | 37.18 dB (release 1.1), missed (see known issues); 39.13 dB over all channels together; range-cube encode alone 42.00 dB, Doppler-cube encode alone 38.99 dB | `sqnr-bfp` |
 | DML scalar-product PSNR over all 256 vectors | both | at least 90 dB | 99.13 dB | `dml-psnr` |
+| DML scalar-product PSNR of demultiplexed rows (model), against the full scale of 2^19 | DDM, both | at least 90 dB | 119.17 dB at M = 12, 119.70 dB at M = 3 (101.6 and 105.2 dB against the rows' own peak) | `dml-psnr-ddm` |
 | Single-target argmax equal to the double-precision model at 10 dB | 16-bit | at least 99%, rest within one index | 100% of 1,050 | `dml-single` |
-| Single-target argmax, snapshots through the BFP encode and decode (model) | BFP | at least 99%, rest within one index | 100% of 1,050 | `dml-single-bfp` |
+| Single-target argmax, snapshots through the BFP encode and decode (model) | BFP | at least 99%, rest within one index | 100% of 1,050 (release 1.1) | `dml-single-bfp` |
+| Single-target argmax at 10 dB per demultiplexed channel, Doppler over the whole unambiguous range (model) | DDM, both | at least 99%, rest within one index | M = 12, N_ddm = 11: 100% of 900 in both formats; M = 3, N_ddm = 2: 100% (16-bit) and 99.81% (BFP) of 1,050; none beyond one index | `dml-single-ddm` |
 | Two-target decision and indices, pairs 0.7 beamwidths apart at 20 dB | 16-bit | at least 98% of 2,000 | 99.60% (model decides two in 100%) | `dml-pair` |
-| Two-target decision and indices, snapshots through the BFP encode and decode (model) | BFP | at least 98% of 2,000 | 98.65% (double precision decides two in 100%) | `dml-pair-bfp` |
-| Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | 16-bit | at most 5,000,000 cycles | 3,197,548 cycles, 4,096 records bit-exact | `latency` |
-| The same frame | BFP | at most 5,000,000 cycles | 3,197,794 cycles, 4,096 records bit-exact | `latency-bfp` |
-| Frame latency at the request cap, full-size frame, 7,977 candidates with 4,096 kept, all wanting two targets and 2,048 requested, memory latency 80 to 120 | 16-bit | at most 5,000,000 cycles | 4,505,236 cycles (release 1.0), 4,096 records and the summary bit-exact | `latency-cap` |
-| The same frame | BFP | at most 5,000,000 cycles | 4,505,404 cycles, 4,096 records and the summary bit-exact | `latency-cap-bfp` |
-| Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.0 | `doppler-rate`, `doppler-rate-bfp` |
-| AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152 | `latency`, `latency-bfp` |
-| Line and branch coverage of the RTL, CI tests | both | 90% each, every cover point hit | 99.0% of lines, 99.8% of branches, 33 of 33 cover points hit | `coverage` |
-| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5% | both | 0 ps or more | +0.02 ps at high effort, 878,281 cells, 497 RAM macros (-4.2 ps at medium effort) | `synth` |
-| Setup slack of each unit before layout, as above | both | 0 ps or more | every unit, 1.1 to 38.3 ps (table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
-| Layout of every unit, slow and fast corners | both | all nets routed, no DRC, no negative setup or hold slack | all eleven units pass at full size: every net routed, 0 router DRC, worst setup 58.3 ps (doppler) and worst hold 9.5 ps (dml2, fast corner) | `pnr UNIT=<unit>` |
-| Routed netlist of each unit against the RTL | both | equivalent | all eleven equivalent | `equiv UNIT=<unit>` |
-| Synthesized block through a top-level test (`frames` on a short case of two frames in each format) | both | records and cubes equal to the model | 16-bit: 4 records, 4,160 units per frame, 333,190 cycles in 1,236 s; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 1,257 s; all equal | `gate-test` |
-| Synthesized block started from X, control outputs after reset | both | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles) | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | both | 30, then six for the BFP format, at most two waived | 35 killed, 1 waived as proved equivalent | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode) | both | all pass | 13 of 13 pass | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, idle 8-core machine | both | about 30 minutes | 1,591 s (lint, coverage with 25 tests, elab, formal 13 of 13, mutants 36 of 36) | `.ci/run` |
+| Two-target decision and indices, snapshots through the BFP encode and decode (model) | BFP | at least 98% of 2,000 | 98.65% (release 1.1; double precision decides two in 100%) | `dml-pair-bfp` |
+| Two-target decision and indices, DDM pairs 0.7 beamwidths apart at 20 dB (model) | DDM, both | at least 98% of 2,000 | M = 12, N_ddm = 11: 99.50% (16-bit), 98.95% (BFP); M = 5, N_ddm = 4: 99.75%, 99.05%; hypothesis requested in 100%, double precision decides two in 100% | `dml-pair-ddm` |
+| Rotation q0 equal to the true one, single targets at 10 dB per demultiplexed channel over the whole unambiguous range (model) | DDM, both | at least 99% | 100% of 2,000 at M = 12, N_ddm = 11 and at a small M, in both formats, full Doppler index right in every case | `ddm-rotation` |
+| Demultiplexer cycles per detection, M = 12, memory latency 80 to 120 | DDM, both | at most 256 | 159 (TDM snapshots unchanged at 72) | `test-snap` |
+LATENCY_ROWS
+| Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
+| AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152 (release 1.1) | `latency`, `latency-bfp` |
+| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | COVERAGE_FIGURE | `coverage` |
+| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +0.011 ps by the estimate, +1 ps by the summary, 960,145 cells, 499 RAM macros; medium effort: -7.7 ps, missed (see known issues) | `synth` |
+| Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets, 1.6 to 16.2 ps (table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
+| Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all eleven units pass at full size on commits with the DDM package: every net routed, 0 router DRC, worst setup 67.2 ps (dml1) and worst hold 5.4 ps (dml2, slow corner) | `pnr UNIT=<unit>` |
+| Routed netlist of each unit against the RTL | all | equivalent | all eleven equivalent | `equiv UNIT=<unit>` |
+GATE_ROWS
+| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format and eight for DDM, at most two waived | MUTANT_FIGURE | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent) | all | all pass | FORMAL_FIGURE | `formal` |
+| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | CI_FIGURE | `.ci/run` |
 
-The figures were measured on these commits, whose RTL is the same as that of
-the release: `sqnr`, `sqnr-bfp`, `doppler-rate`, `doppler-rate-bfp` and the
-`dml-*` figures on 2332d2e; the latency runs on 3c5f9ea; `synth`, `gate-test`
-and `gate-xstart` on c1884a6; `synth-unit` on 234b4c5; coverage on 234b4c5;
-layout on the commits of the layout table; `latency-cap` on the release 1.0 RTL
-(commit 856c5f1, before the BFP format); mutants, formal and the CI time on
-a5ffdc6, after which only a Doppler test script and documents changed. `top-overflow_bfp` (4,096 of 8,192 detections kept, every record
-bit-exact) passed on 703af9c.
+COMMITS_PARAGRAPH
 
 ## Known issues
 
