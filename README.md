@@ -155,20 +155,38 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Two-target decision and indices, DDM pairs 0.7 beamwidths apart at 20 dB (model) | DDM, both | at least 98% of 2,000 | M = 12, N_ddm = 11: 99.50% (16-bit), 98.95% (BFP); M = 5, N_ddm = 4: 99.75%, 99.05%; hypothesis requested in 100%, double precision decides two in 100% | `dml-pair-ddm` |
 | Rotation q0 equal to the true one, single targets at 10 dB per demultiplexed channel over the whole unambiguous range (model) | DDM, both | at least 99% | 100% of 2,000 at M = 12, N_ddm = 11 and at a small M, in both formats, full Doppler index right in every case | `ddm-rotation` |
 | Demultiplexer cycles per detection, M = 12, memory latency 80 to 120 | DDM, both | at most 256 | 159 (TDM snapshots unchanged at 72) | `test-snap` |
-LATENCY_ROWS
+| Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | 16-bit | at most 5,000,000 cycles | 3,197,609 cycles, 4,096 records bit-exact | `latency` |
+| The same frame | BFP | at most 5,000,000 cycles | 3,197,775 cycles, 4,096 records bit-exact | `latency-bfp` |
+| Frame latency at the request cap, full-size frame, 7,977 candidates with 4,096 kept, all wanting two targets and 2,048 requested, memory latency 80 to 120 | 16-bit | at most 5,000,000 cycles | 4,505,204 cycles, 4,096 records and the summary bit-exact | `latency-cap` |
+| The same frame | BFP | at most 5,000,000 cycles | 4,505,404 cycles (release 1.1), 4,096 records and the summary bit-exact | `latency-cap-bfp` |
+| Frame latency, full-size DDM frame (M = 12, N_ddm = 11, N_l = 128, 256 range bins), 4,096 detections with 1,024 two-target, memory latency 80 to 120 | DDM, 16-bit | at most 5,000,000 cycles | 3,200,094 cycles, 4,096 records bit-exact | `latency-ddm` |
+| The same frame | DDM, BFP | at most 5,000,000 cycles | 3,200,310 cycles, 4,096 records bit-exact | `latency-ddm-bfp` |
+| Frame latency at the request cap with list overflow, the same DDM geometry, 8,080 candidates with 4,096 kept, 2,048 requested | DDM, 16-bit | at most 5,000,000 cycles | 4,505,447 cycles, 4,096 records and the summary bit-exact | `latency-cap-ddm` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
-| AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152 (release 1.1) | `latency`, `latency-bfp` |
+| AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
 | Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | COVERAGE_FIGURE | `coverage` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +0.011 ps by the estimate, +1 ps by the summary, 960,145 cells, 499 RAM macros; medium effort: -7.7 ps, missed (see known issues) | `synth` |
 | Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets, 1.6 to 16.2 ps (table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all eleven units pass at full size on commits with the DDM package: every net routed, 0 router DRC, worst setup 67.2 ps (dml1) and worst hold 5.4 ps (dml2, slow corner) | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all eleven equivalent | `equiv UNIT=<unit>` |
-GATE_ROWS
+| Synthesized block through a top-level test (`frames` on a short case of two frames in each format and in DDM) | all | records and cubes equal to the model | 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 1,769 s; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 1,726 s; DDM: 3 records, 4,160 units per frame, 335,002 cycles in 1,756 s; all equal | `gate-test` |
+| Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles) | `gate-xstart` |
 | Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format and eight for DDM, at most two waived | MUTANT_FIGURE | `mutants` |
 | Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent) | all | all pass | FORMAL_FIGURE | `formal` |
 | `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | CI_FIGURE | `.ci/run` |
 
-COMMITS_PARAGRAPH
+The RTL of release 1.2 is that of commit 2a7921d; later commits change only
+tests, scripts and documents. The figures were measured on commits with that
+RTL: `sqnr`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`,
+`doppler-rate`, `doppler-rate-bfp`, `synth`, `gate-test`, `gate-xstart` and
+the latency runs on 2a7921d or later; the layout on the commits of the layout
+table; coverage, formal, mutants and the CI time on 15d6588. The DDM model
+figures (`dml-single-ddm`, `dml-pair-ddm`, `ddm-rotation`, `dml-psnr-ddm`) come
+from the model alone and were measured on 782af11, whose model is that of the
+release. Rows marked release 1.1 (`sqnr-bfp`, `dml-single-bfp`,
+`dml-pair-bfp` and `latency-cap-bfp`) were not measured
+again for this release; the model gives every TDM scene of release 1.1 the same
+result as before, and the top-level tests check the RTL against it bit for bit.
 
 ## Known issues
 
