@@ -103,7 +103,7 @@ changed by these results. None of these issues corrupts data or hangs the block.
        functions that return from inside ``if`` or ``case`` are never counted
        (``mrs_ctrl_regs.sv``, ``mrs_snap_cal.sv``, ``mrs_dml_lane.sv``). About ten
        ``default`` arms of state decoders are not reached. These lines count as
-       missed, not excluded (``make coverage``, 99.0% of lines and 99.8% of
+       missed, not excluded (``make coverage``, 99.1% of lines and 99.5% of
        branches).
    * - Mutant equivalence
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is

@@ -164,15 +164,15 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Frame latency at the request cap with list overflow, the same DDM geometry, 8,080 candidates with 4,096 kept, 2,048 requested | DDM, 16-bit | at most 5,000,000 cycles | 4,505,447 cycles, 4,096 records and the summary bit-exact | `latency-cap-ddm` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
-| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | COVERAGE_FIGURE | `coverage` |
+| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.5% of branches, 51 of 51 cover points hit | `coverage` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +0.011 ps by the estimate, +1 ps by the summary, 960,145 cells, 499 RAM macros; medium effort: -7.7 ps, missed (see known issues) | `synth` |
 | Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets, 1.6 to 16.2 ps (table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all eleven units pass at full size on commits with the DDM package: every net routed, 0 router DRC, worst setup 67.2 ps (dml1) and worst hold 5.4 ps (dml2, slow corner) | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all eleven equivalent | `equiv UNIT=<unit>` |
 | Synthesized block through a top-level test (`frames` on a short case of two frames in each format and in DDM) | all | records and cubes equal to the model | 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 1,769 s; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 1,726 s; DDM: 3 records, 4,160 units per frame, 335,002 cycles in 1,756 s; all equal | `gate-test` |
 | Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles) | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format and eight for DDM, at most two waived | MUTANT_FIGURE | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent) | all | all pass | FORMAL_FIGURE | `formal` |
+| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format and eight for DDM, at most two waived | 43 killed, 1 waived as proved equivalent (m29); m45 and m48 are killed by the row exponent proof | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent) | all | all pass | 15 of 15 pass | `formal` |
 | `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | CI_FIGURE | `.ci/run` |
 
 The RTL of release 1.2 is that of commit 2a7921d; later commits change only
