@@ -109,6 +109,8 @@ changed by these results. None of these issues corrupts data or hangs the block.
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is
        waived as equivalent, proved with ``dv/mutants/prove.py``.
    * - CI run time
-     - ``.ci/run`` took 1,591 s on an idle eight-core machine with an empty
-       HOME (commit a5ffdc6), inside the half-hour aim. On a machine with two
-       cores it will take longer.
+     - ``.ci/run`` took 1,643 s on an eight-core machine with an empty HOME
+       (commit 15d6588), inside the half-hour aim, while a second mutant run
+       used two of the cores for the first 20 minutes. It was not measured on
+       an idle machine for this release. On a machine with two cores it will
+       take longer.
