@@ -173,7 +173,7 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles) | `gate-xstart` |
 | Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format and eight for DDM, at most two waived | 43 killed, 1 waived as proved equivalent (m29); m45 and m48 are killed by the row exponent proof | `mutants` |
 | Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent) | all | all pass | 15 of 15 pass | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 1,643 s (lint, coverage with 30 tests, elab, formal 15 of 15, mutants 44 of 44), with a second mutant run on the same machine for the first 20 minutes | `.ci/run` |
+| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 1,643 s (lint, coverage with 29 tests, elab, formal 15 of 15, mutants 44 of 44), with a second mutant run on the same machine for the first 20 minutes | `.ci/run` |
 
 The RTL of release 1.2 is that of commit 2a7921d; later commits change only
 tests, scripts and documents. The figures were measured on commits with that
