@@ -15,6 +15,7 @@ means clamp to the range of an n-bit two's complement value.
 .. include:: datapath/ddm.rst
 .. include:: datapath/bf.rst
 .. include:: datapath/dml.rst
+.. include:: datapath/dmle.rst
 .. include:: datapath/bfp.rst
 .. include:: datapath/mem.rst
 .. include:: datapath/pcw.rst

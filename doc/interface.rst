@@ -382,6 +382,16 @@ increments ``TBL_INDEX``. Bytes whose ``PSTRB`` bit is low are written as zero.
      - 65,536
      - 1
      - see :doc:`datapath`
+   * - 7
+     - elevation CORDIC direction
+     - 1,024
+     - 1
+     - see :doc:`datapath`
+   * - 8
+     - elevation pair cross terms
+     - 4,096
+     - 1
+     - see :doc:`datapath`
 
 The small tables (IDs 0 to 4) have two sets, and ``TBL_SEL.SET`` picks the one
 you write. Each frame's configuration names its set in ``TABLE_SET``. A set is in
@@ -390,7 +400,7 @@ is done. A ``TBL_DATA`` write to a set in use gets PSLVERR and has no effect.
 To change tables, load the idle set and then commit a configuration that names
 it.
 
-The large tables (IDs 5 and 6) have one copy. Set ``CTRL.ANGLE_HOLD`` to stop new
+The large tables (IDs 5 to 8) have one copy. Set ``CTRL.ANGLE_HOLD`` to stop new
 angle stages from starting, wait for ``STATUS.ANGLE_BUSY`` to read 0, and then
 write them. A ``TBL_DATA`` write to a large table while ``ANGLE_HOLD`` is 0 or an
 angle stage runs gets PSLVERR and has no effect. A write to ``CTRL`` that sets
@@ -680,6 +690,41 @@ A DDM record whose snapshot read failed, or whose BFP snapshot had a format
 error, is flagged and zeroed as in TDM. Its rotation and exponent are 0, flag 7
 is 0, and its full Doppler index is ``d_s``.
 
+Elevation DML
+-------------
+
+A frame's configuration can switch on a deterministic maximum-likelihood
+estimate of the elevation of one or two targets on every detection, next to
+the coarse elevation of the beamformer (``el_beam`` and ``el_frac``). It
+separates what azimuth cannot: two reflectors at one range, Doppler and
+azimuth, such as a car under a bridge or a target and its mirror image off the
+road. ``DMLE_CTRL.ENABLE`` selects it, and it is part of the frame's context,
+so frames with it on and off can be in flight together, in either MIMO mode
+and either cube format. A frame with it off gives records and a summary
+identical to those of a block without the feature.
+
+The estimate works on the elevation subarray, words 64 to 71 of the channel
+map (table 3). Write the number of populated elements ``L`` to
+``DMLE_CTRL.LEN`` and map them to words 64 to ``63 + L``. Words past them are
+not used. The subarray is meant to be a column of virtual channels at one
+horizontal position, at any vertical spacing. Load table 7 with the direction
+words of 64 elevation steering vectors of that column, and table 8 with the
+cross terms of their pairs for the same ``L``, as :doc:`datapath` gives them. A
+change of ``L`` therefore comes with a new table 8, loaded under
+``ANGLE_HOLD`` like the other large tables. A commit with ``ENABLE`` set and
+``LEN`` outside 3 to 8 is refused like a bad geometry. ``LEN`` is not checked
+when ``ENABLE`` is 0.
+
+Every detection of such a frame gets a single-target estimate with an
+interpolated vector index, and a two-target estimate whose pair is reported
+when the residual tests and the decision of :doc:`datapath` find two targets.
+The record's fields el_count, el_edge, el_index, el_dml_frac and el_index2 hold
+the result, and the summary counts the records with two elevation targets and
+sets flag 10. The elevation estimate belongs to the detection's cell. A record
+with two azimuth targets and two elevation targets does not pair them, which
+is left to software. A record whose snapshot read failed, or whose BFP
+snapshot had a format error, has every elevation field zero.
+
 Descriptor ring
 ---------------
 
@@ -763,6 +808,21 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
    * - 188:184
      - ddm_exp
      - signed, demultiplexer exponent ``e`` of a DDM record; zero in TDM
+   * - 193:192
+     - el_count
+     - elevation DML targets, 1 or 2; zero when the frame has elevation DML off or the snapshot read failed
+   * - 194
+     - el_edge
+     - elevation DML argmax of a single target at vector 0 or 63
+   * - 205:200
+     - el_index
+     - elevation vector of the target, or the lower vector of a pair
+   * - 215:208
+     - el_dml_frac
+     - signed, refinement of el_index in 1/256 of a step; zero for a pair or at an edge
+   * - 221:216
+     - el_index2
+     - higher elevation vector of a pair, else zero
 
 For a record whose snapshot read failed, or whose BFP snapshot had a format
 error, the count is 1, the read error flag is set, and az_index, az_frac, az_index2, el_beam, el_frac and beam_snr are zero.
@@ -801,7 +861,7 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
      - two-target requests made
    * - 121:112
      - flags
-     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read, 9 DDM frame
+     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read, 9 DDM frame, 10 elevation DML on
    * - 143:128
      - range_sat
      - range FFT saturation events of the frame, saturating count
@@ -811,6 +871,9 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
    * - 175:160
      - read_errors
      - records with a snapshot read error
+   * - 188:176
+     - el_pairs
+     - records with two elevation targets
 
 Interrupts
 ----------
@@ -868,6 +931,8 @@ Errors
      - handled as a read error of that transfer, and also ``ERR_STATUS.FORMAT``, ``CNT_FORMAT_ERRORS``, summary flag 8, and record flag 6 for a snapshot (see `Cube format`_)
    * - read or format error on a snapshot of a DDM frame
      - as in TDM, with rotation 0, exponent 0 and the full Doppler index equal to the signed folded bin
+   * - read or format error on a snapshot of a frame with elevation DML on
+     - as above, and the elevation DML fields of the record are zero
    * - write error on a cube
      - ``ERR_STATUS.CUBE_WRITE``, the summary is flagged
    * - write error on a ring entry
@@ -878,7 +943,7 @@ Errors
      - the lowest-SNR detections are dropped, ``ERR_STATUS.LIST_OVERFLOW``, counted in the summary
    * - memory request from a client that does not own the buffer
      - refused, ``ERR_STATUS.OWNER``
-   * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry (DDM geometry included)
+   * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry (DDM geometry and the elevation element count included)
      - PSLVERR, no effect
 
 Registers
@@ -999,7 +1064,7 @@ decided in the first cycle after the reset (see `Resets`_).
      - ``TBL_SEL``
      - RW
      - 0
-     - bits 2:0 table ID, bit 8 SET
+     - bits 3:0 table ID, bit 8 SET
    * - 0x03C
      - ``TBL_INDEX``
      - RW
@@ -1181,6 +1246,22 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - ``DDM_WEAK``
      - 0x0400
      - bits 15:0, weak-rotation factor, unsigned with 8 fraction bits
+   * - 0x170
+     - ``DMLE_CTRL``
+     - 0x0800
+     - bit 0 ENABLE, 1 for elevation DML; bits 11:8 LEN, populated elements ``L`` of the elevation subarray, 3 to 8
+   * - 0x174
+     - ``DMLE_TAU1``
+     - 1311
+     - bits 15:0, energy term of the elevation residual test, 16 fraction bits
+   * - 0x178
+     - ``DMLE_TAU_NOISE``
+     - 304
+     - bits 15:0, noise term of the elevation residual test, 12 fraction bits
+   * - 0x17C
+     - ``DMLE_TAU2``
+     - 16384
+     - bits 15:0, elevation one-versus-two decision threshold, 12 fraction bits
 
 An access to any other address gets PSLVERR. A write to a read-only register
 gets PSLVERR and has no effect.

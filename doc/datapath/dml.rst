@@ -8,9 +8,9 @@ fixed-angle CORDIC rotators, sums the rotated elements into the scalar product
 ``r_s`` is kept in a product buffer. A residual test decides whether the
 two-target hypothesis is requested. DML2 then reuses the stored products to
 evaluate the two-target cost of every pair of steering vectors, and decides
-between one and two targets. Only the azimuth row takes part. The elevation
-subarray (elements 64 to 71) is accepted and dropped, and elevation has no DML
-estimate.
+between one and two targets. Only the azimuth row takes part. DML1 accepts and
+drops the elevation subarray (elements 64 to 71), which `Elevation DML`_
+estimates.
 
 The estimators follow the deterministic maximum-likelihood formulation for one
 and two sources and the fixed-angle CORDIC with precomputed rotation directions

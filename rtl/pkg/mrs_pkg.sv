@@ -14,6 +14,7 @@ package mrs_pkg;
   localparam int unsigned N_AZ = 64;
   localparam int unsigned N_EL = 8;
   localparam int unsigned N_STEER = 256;
+  localparam int unsigned N_EL_STEER = 64;
   localparam int unsigned DET_MAX = 4096;
 
   localparam int unsigned RX_W = 4;
@@ -25,6 +26,7 @@ package mrs_pkg;
   localparam int unsigned DOPPLER_W = 7;
   localparam int unsigned CH_W = 8;
   localparam int unsigned STEER_W = 8;
+  localparam int unsigned EL_STEER_W = 6;
   localparam int unsigned FRAME_W = 16;
   localparam int unsigned SEQ_W = 13;
   localparam int unsigned DET_IDX_W = 12;
@@ -104,14 +106,16 @@ package mrs_pkg;
   } mrs_owner_e;
 
   // Table identifiers at the table access port
-  localparam int unsigned TBL_ID_W = 3;
-  localparam logic [TBL_ID_W-1:0] TBL_RANGE_WINDOW = 3'd0;
-  localparam logic [TBL_ID_W-1:0] TBL_DOPPLER_WINDOW = 3'd1;
-  localparam logic [TBL_ID_W-1:0] TBL_PHASE_STEP = 3'd2;
-  localparam logic [TBL_ID_W-1:0] TBL_CHANNEL_MAP = 3'd3;
-  localparam logic [TBL_ID_W-1:0] TBL_CALIBRATION = 3'd4;
-  localparam logic [TBL_ID_W-1:0] TBL_DIRECTION = 3'd5;
-  localparam logic [TBL_ID_W-1:0] TBL_PAIR = 3'd6;
+  localparam int unsigned TBL_ID_W = 4;
+  localparam logic [TBL_ID_W-1:0] TBL_RANGE_WINDOW = 4'd0;
+  localparam logic [TBL_ID_W-1:0] TBL_DOPPLER_WINDOW = 4'd1;
+  localparam logic [TBL_ID_W-1:0] TBL_PHASE_STEP = 4'd2;
+  localparam logic [TBL_ID_W-1:0] TBL_CHANNEL_MAP = 4'd3;
+  localparam logic [TBL_ID_W-1:0] TBL_CALIBRATION = 4'd4;
+  localparam logic [TBL_ID_W-1:0] TBL_DIRECTION = 4'd5;
+  localparam logic [TBL_ID_W-1:0] TBL_PAIR = 4'd6;
+  localparam logic [TBL_ID_W-1:0] TBL_EL_DIRECTION = 4'd7;
+  localparam logic [TBL_ID_W-1:0] TBL_EL_PAIR = 4'd8;
   localparam int unsigned TBL_INDEX_W = 16;
 
   // Doppler-division MIMO: sub-band count in N_TX, transmitters in N_DDM
@@ -127,8 +131,17 @@ package mrs_pkg;
   localparam int unsigned DDM_EMPTY_W = 37;
   localparam int unsigned DOPPLER_FULL_W = 12;
 
+  // Elevation DML: populated elements of the subarray, 3 to 8
+  localparam int unsigned EL_LEN_W = 4;
+  localparam int unsigned EL_LEN_MIN = 3;
+
   // Frame configuration, one copy each for pending, active and the two slot contexts
   typedef struct packed {
+    logic                     dmle;
+    logic [EL_LEN_W-1:0]      dmle_len;
+    logic [15:0]              dmle_tau1;
+    logic [15:0]              dmle_tau_noise;
+    logic [15:0]              dmle_tau2;
     logic                     ddm;
     logic [3:0]               n_ddm;
     logic [DDM_WEAK_W-1:0]    ddm_weak;
@@ -316,6 +329,15 @@ package mrs_pkg;
     logic                     capped;
   } mrs_dml1_res_t;
 
+  // Elevation DML result; zero for a detection that is not computed
+  typedef struct packed {
+    logic [1:0]               count;
+    logic [EL_STEER_W-1:0]    index;
+    logic signed [FRAC_W-1:0] frac;
+    logic [EL_STEER_W-1:0]    index2;
+    logic                     edge_hit;
+  } mrs_dmle_res_t;
+
   // Product link between the two DML units
   localparam int unsigned DML_SLOTS = 8;
   localparam int unsigned DML_SLOT_W = 3;
@@ -355,7 +377,15 @@ package mrs_pkg;
   localparam int unsigned RF_WEAK_ROTATION = 7;
 
   typedef struct packed {
-    logic [66:0]              reserved;
+    logic [33:0]              reserved;
+    logic [EL_STEER_W-1:0]    el_index2;
+    logic signed [FRAC_W-1:0] el_dml_frac;
+    logic [1:0]               reserved_el_index;
+    logic [EL_STEER_W-1:0]    el_index;
+    logic [4:0]               reserved_el_count;
+    logic                     el_edge;
+    logic [1:0]               el_count;
+    logic [2:0]               reserved_ddm;
     logic signed [DDM_EXP_W-1:0] ddm_exp;
     logic [3:0]               reserved_exp;
     logic [TX_W-1:0]          rotation;
@@ -396,11 +426,13 @@ package mrs_pkg;
   localparam int unsigned SF_READ_ERROR = 7;
 
   typedef struct packed {
-    logic [79:0]          reserved;
+    logic [66:0]          reserved;
+    logic [SEQ_W-1:0]     el_pairs;
     logic [15:0]          read_errors;
     logic [15:0]          doppler_overflow_count;
     logic [15:0]          range_overflow_count;
-    logic [5:0]           reserved_flags;
+    logic [4:0]           reserved_flags;
+    logic                 dmle;
     logic                 ddm;
     logic                 format_error;
     logic [7:0]           flags;
