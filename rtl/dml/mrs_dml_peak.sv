@@ -2,14 +2,16 @@
 
 module mrs_dml_peak
   import mrs_pkg::*;
-(
+#(
+  parameter int unsigned INDEX_W = STEER_W
+) (
   input  logic               clk,
   input  logic               rst_n,
   input  logic               in_valid,
-  input  logic [STEER_W-1:0] in_index,
+  input  logic [INDEX_W-1:0] in_index,
   input  logic [DML_P_W-1:0] in_power,
   output logic               out_valid,
-  output logic [STEER_W-1:0] index,
+  output logic [INDEX_W-1:0] index,
   output logic [DML_P_W-1:0] pa,
   output logic [DML_P_W-1:0] pb,
   output logic [DML_P_W-1:0] pc

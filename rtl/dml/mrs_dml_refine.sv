@@ -3,11 +3,13 @@
 module mrs_dml_refine
   import mrs_pkg::*;
   import mrs_dml_pkg::*;
-(
+#(
+  parameter int unsigned INDEX_W = STEER_W
+) (
   input  logic                      clk,
   input  logic                      rst_n,
   input  logic                      in_valid,
-  input  logic        [STEER_W-1:0] in_index,
+  input  logic        [INDEX_W-1:0] in_index,
   input  logic        [DML_P_W-1:0] pa,
   input  logic        [DML_P_W-1:0] pb,
   input  logic        [DML_P_W-1:0] pc,
@@ -16,7 +18,7 @@ module mrs_dml_refine
   input  logic        [LIMIT_W-1:0] limit_noise,
   input  logic                      read_error,
   output logic                      out_valid,
-  output logic        [STEER_W-1:0] index,
+  output logic        [INDEX_W-1:0] index,
   output logic signed [ FRAC_W-1:0] frac,
   output logic                      edge_hit,
   output logic                      wanted,

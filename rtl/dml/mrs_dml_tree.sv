@@ -3,16 +3,21 @@
 module mrs_dml_tree
   import mrs_pkg::*;
   import mrs_dml_pkg::*;
-(
-  input  logic                                      clk,
-  input  logic          [ROW_LEN-1:0][CORDIC_W-1:0] in_i,
-  input  logic          [ROW_LEN-1:0][CORDIC_W-1:0] in_q,
-  output mrs_dml_prod_t                             r
+#(
+  parameter  int unsigned INPUTS = ROW_LEN,
+  parameter  int unsigned SUM_W  = TREE_W,
+  parameter  int unsigned SHIFT  = ROUND_SHIFT,
+  localparam int unsigned LEVELS = $clog2(INPUTS)
+) (
+  input  logic                                     clk,
+  input  logic          [INPUTS-1:0][CORDIC_W-1:0] in_i,
+  input  logic          [INPUTS-1:0][CORDIC_W-1:0] in_q,
+  output mrs_dml_prod_t                            r
 );
 
   // One level per stage
-  for (genvar level = 0; level < TREE_LEVELS; level++) begin : g_level
-    localparam int unsigned COUNT = ROW_LEN >> (level + 1);
+  for (genvar level = 0; level < LEVELS; level++) begin : g_level
+    localparam int unsigned COUNT = INPUTS >> (level + 1);
     localparam int unsigned W = CORDIC_W + level + 1;
 
     logic signed [W-1:0] sum_i[COUNT];
@@ -34,17 +39,17 @@ module mrs_dml_tree
   end
 
   // Round to the product width
-  logic signed [TREE_W-1:0] total_i;
-  logic signed [TREE_W-1:0] total_q;
-  logic signed [TREE_W-1:0] half;
+  logic signed [SUM_W-1:0] total_i;
+  logic signed [SUM_W-1:0] total_q;
+  logic signed [SUM_W-1:0] half;
 
-  assign total_i = g_level[TREE_LEVELS-1].sum_i[0];
-  assign total_q = g_level[TREE_LEVELS-1].sum_q[0];
-  assign half    = TREE_W'(1) <<< (ROUND_SHIFT - 1);
+  assign total_i = g_level[LEVELS-1].sum_i[0];
+  assign total_q = g_level[LEVELS-1].sum_q[0];
+  assign half    = SUM_W'(1) <<< (SHIFT - 1);
 
   always_ff @(posedge clk) begin
-    r.i <= DML_R_W'((total_i + half) >>> ROUND_SHIFT);
-    r.q <= DML_R_W'((total_q + half) >>> ROUND_SHIFT);
+    r.i <= DML_R_W'((total_i + half) >>> SHIFT);
+    r.q <= DML_R_W'((total_q + half) >>> SHIFT);
   end
 
 endmodule
