@@ -43,4 +43,23 @@ package mrs_dmle_pkg;
     logic signed [BETA_W-1:0] beta_i;
   } mrs_dmle_pair_t;
 
+  // Pair schedule: 256 lane cycles, then the closing cycle
+  localparam int unsigned EL_TAU_W = 9;
+  localparam int unsigned EL_TAU_LAST = EL_ROUNDS * EL_OFFSETS;
+  localparam int unsigned EL_STREAM_LEN = EL_OFFSETS + EL_LANES;
+  localparam int unsigned EL_STREAM_CNT_W = 6;
+  localparam int unsigned EL_PROD_DEPTH = EL_HALVES * N_EL_STEER / 2;
+  localparam int unsigned EL_PROD_ADDR_W = 6;
+
+  // Pair lane control, on lane 0's timeline
+  typedef struct packed {
+    logic                   pair;
+    logic                   pair_sel;
+    logic                   load;
+    logic                   load_sel;
+    logic [EL_ROUND_W-1:0]  round;
+    logic [EL_OFFSET_W-1:0] offset;
+    logic                   last;
+  } mrs_dmle_ctl_t;
+
 endpackage
