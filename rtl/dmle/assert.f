@@ -1,0 +1,2 @@
+rtl/dmle/mrs_dmle_pairs_chk.sv
+rtl/dmle/mrs_dmle_bind.sv
