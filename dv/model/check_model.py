@@ -25,7 +25,8 @@ I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
 DDM_CASE = os.path.join(HERE, "..", "tests", "cases", "model_ddm.json")
 CFG_CUBE_FORMAT = 24
-CFG_WORDS = 28
+CFG_WORDS = 32
+EL_RESET = (0x0800, 1311, 304, 16384)
 
 failures = []
 checks = 0
@@ -92,6 +93,7 @@ def config(**fields):
     merged.update(fields)
     for name, value in merged.items():
         cfg[CFG[name]] = value & 0xFFFFFFFF
+    cfg[28:32] = EL_RESET
     return cfg
 
 
@@ -1213,7 +1215,7 @@ def check_ddm_registers(lib):
     for addr in (0x164, 0x168, 0x16C):
         model.write(addr, 0xFFFFFFFF)
     check([model.read(a)[0] for a in (0x164, 0x168, 0x16C)] == [1, 0xF, 0xFFFF] and
-          model.read(0x170)[1] == 1, "field widths 1, 4 and 16 bits, 0x170 unmapped")
+          model.read(0x180)[1] == 1, "field widths 1, 4 and 16 bits, 0x180 unmapped")
 
     def commit(n_tx, mode, n_ddm):
         fresh = BlockModel.__new__(BlockModel)

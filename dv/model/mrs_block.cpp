@@ -19,13 +19,14 @@ const uint32_t kId = 0x4D520102;
 const uint32_t kCfgReset[MRS_CFG_WORDS] = {
     12, 128, 256, 256, 256, 0xFE, 0x3F, 0, 0x12084110, 0x0A00, 1311, 342, 16384, 2048, 0,
     0xFFFFFFFF,
-    0,  0,   0,   0,   0,   0,    0,    0,    0,   0,   1,   0x0400};
+    0,  0,   0,   0,   0,   0,    0,    0,    0,   0,   1,   0x0400,
+    0x0800, 1311, 304, 16384};
 
 const uint32_t kCfgMask[MRS_CFG_WORDS] = {
     0xF,    0xFF,   0x1FF, 0x1FF, 0xFFFF,     0xFF,       0x7F, 0x1,
     0x1F0FF331, 0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF, 0x1FFF, 0xF01, 0xFFFFFFFF,
     0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF,
-    0x1, 0x1, 0xF, 0xFFFF};
+    0x1, 0x1, 0xF, 0xFFFF, 0xF01, 0xFFFF, 0xFFFF, 0xFFFF};
 
 // Sparse byte memory of 4 KB pages, zero where never written
 class Memory {
@@ -117,7 +118,7 @@ struct mrs_model {
 
   // Tables: small sets and the large tables
   std::vector<uint32_t> small[2][5];
-  std::vector<uint32_t> large[2];
+  std::vector<uint32_t> large[MRS_TBL_COUNT - 5];
 
   // Stream state
   bool in_frame = false;
@@ -137,8 +138,7 @@ struct mrs_model {
   mrs_model() {
     for (int set = 0; set < 2; set++)
       for (uint32_t id = 0; id < 5; id++) small[set][id].assign(mrs_table_words(id), 0);
-    large[0].assign(mrs_table_words(MRS_TBL_DIRECTION), 0);
-    large[1].assign(mrs_table_words(MRS_TBL_PAIR), 0);
+    for (uint32_t id = 5; id < MRS_TBL_COUNT; id++) large[id - 5].assign(mrs_table_words(id), 0);
     reset();
   }
 
@@ -316,13 +316,13 @@ int mrs_model::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
       ring_tail = merge(ring_tail);
       return 0;
     case MRS_REG_TBL_SEL:
-      tbl_sel = merge(tbl_sel) & 0x107;
+      tbl_sel = merge(tbl_sel) & 0x10F;
       return 0;
     case MRS_REG_TBL_INDEX:
       tbl_index = merge(tbl_index) & 0xFFFF;
       return 0;
     case MRS_REG_TBL_DATA: {
-      const uint32_t id = tbl_sel & 7;
+      const uint32_t id = tbl_sel & 0xF;
       const uint32_t set = (tbl_sel >> 8) & 1;
       if (id >= MRS_TBL_COUNT) return 1;
       if (tbl_index >= mrs_table_words(id)) return 1;

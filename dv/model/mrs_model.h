@@ -21,6 +21,7 @@ extern "C" {
 #define MRS_N_EL 8
 #define MRS_N_ELEM 72
 #define MRS_N_STEER 256
+#define MRS_N_EL_STEER 64
 #define MRS_DET_MAX 4096
 #define MRS_MAP_CELLS (MRS_N_RANGE_MAX * MRS_N_DOPPLER)
 
@@ -65,7 +66,7 @@ extern "C" {
 
 /* Pending configuration; word i of a configuration image is register 0x100 + 4 i */
 #define MRS_REG_CFG_BASE 0x100
-#define MRS_CFG_WORDS 28
+#define MRS_CFG_WORDS 32
 #define MRS_CFG_N_TX 0
 #define MRS_CFG_N_LOOP 1
 #define MRS_CFG_N_SAMP 2
@@ -94,6 +95,16 @@ extern "C" {
 #define MRS_CFG_MIMO_MODE 25
 #define MRS_CFG_N_DDM 26
 #define MRS_CFG_DDM_WEAK 27
+#define MRS_CFG_DMLE_CTRL 28
+#define MRS_CFG_DMLE_TAU1 29
+#define MRS_CFG_DMLE_TAU_NOISE 30
+#define MRS_CFG_DMLE_TAU2 31
+
+/* Elevation DML registers, in the pending set */
+#define MRS_REG_DMLE_CTRL 0x170
+#define MRS_REG_DMLE_TAU1 0x174
+#define MRS_REG_DMLE_TAU_NOISE 0x178
+#define MRS_REG_DMLE_TAU2 0x17C
 
 /* Tables */
 #define MRS_TBL_RANGE_WINDOW 0
@@ -103,7 +114,9 @@ extern "C" {
 #define MRS_TBL_CALIBRATION 4
 #define MRS_TBL_DIRECTION 5
 #define MRS_TBL_PAIR 6
-#define MRS_TBL_COUNT 7
+#define MRS_TBL_EL_DIRECTION 7
+#define MRS_TBL_EL_PAIR 8
+#define MRS_TBL_COUNT 9
 
 /* Interrupt and error status bits */
 #define MRS_IRQ_RECORDS 0
@@ -130,6 +143,7 @@ extern "C" {
  *   mrs_bf_res_t    az_beam 25:20, el_beam 19:17, el_frac 16:9, beam_snr 8:0
  *   mrs_dml1_res_t  index 18:11, frac 10:3, edge_hit 2, requested 1, capped 0
  *   mrs_dml2_res_t  two 16, index_a 15:8, index_b 7:0
+ *   mrs_dmle_res_t  count 22:21, index 20:15, frac 14:7, index2 6:1, edge_hit 0
  * A complex sample word holds I in bits 15:0 and Q in bits 31:16.
  */
 
@@ -139,6 +153,8 @@ uint64_t mrs_bf_pack(uint32_t az_beam, uint32_t el_beam, int32_t el_frac, uint32
 uint64_t mrs_dml1_pack(uint32_t index, int32_t frac, uint32_t edge_hit, uint32_t requested,
                        uint32_t capped);
 uint64_t mrs_dml2_pack(uint32_t two, uint32_t index_a, uint32_t index_b);
+uint64_t mrs_dmle_pack(uint32_t count, uint32_t index, int32_t frac, uint32_t index2,
+                       uint32_t edge_hit);
 
 /* Words of table id, given the configuration image where the size depends on it */
 uint32_t mrs_table_words(uint32_t id);
@@ -221,6 +237,20 @@ uint64_t mrs_dml1_ddm(const uint32_t *cfg, const uint32_t *direction, const int3
 uint64_t mrs_dml2(const uint32_t *cfg, const uint32_t *pair, const int64_t *products,
                   const int64_t *scalars);
 
+/*
+ * Elevation DML over the subarray (elements 64 to 63 + L of elem_i and elem_q, L from
+ * DMLE_CTRL.LEN). direction and pair hold tables 7 and 8, noise and ddm_exp are those of
+ * the detection. Returns mrs_dmle_res_t, zero for a skipped detection (DMLE_CTRL.ENABLE
+ * 0 or read_error). products and scalars may be NULL. products receives r_s for s = 0 to
+ * 63 as I, Q pairs (128 values). scalars receives [0] block exponent, [1] E', [2] P1,
+ * [3] argmax s*, [4] R1, [5] T_n (clamped to 2^63 - 1), [6] C2, [7] lower and [8] higher
+ * index of the winning pair, [9] single fit rejected, [10] two-target decision. Both are
+ * filled from the elements for a skipped detection as well.
+ */
+uint64_t mrs_dmle(const uint32_t *cfg, const uint32_t *direction, const uint32_t *pair,
+                  const int32_t *elem_i, const int32_t *elem_q, uint32_t noise, int32_t ddm_exp,
+                  uint32_t read_error, int64_t *products, int64_t *scalars);
+
 /* Ring record of one detection; frame_flags holds record flag bits 4 and 5, and
    format_error (record flag 6) goes with read_error for a BFP snapshot format error */
 void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
@@ -245,6 +275,20 @@ void mrs_pcw_summary_ddm(uint32_t frame, uint32_t records, uint32_t total, uint3
                          uint32_t failed_writes, uint32_t requests, uint32_t flags,
                          uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
                          uint32_t *words, uint32_t format_error, uint32_t ddm);
+
+/* Record and summary with every field. ddm may be NULL for a TDM frame. dmle is the
+   mrs_dmle_res_t of the detection (0 when the frame has elevation DML off), packed into
+   bits 221:192 and zeroed for a read or format error. The summary sets flag 10 when
+   dmle_on is 1 and carries el_pairs in bits 188:176. */
+void mrs_pcw_record_full(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf,
+                         uint64_t dml1, uint64_t dml2, uint32_t frame_flags,
+                         uint32_t read_error, uint32_t *words, uint32_t format_error,
+                         const int32_t *ddm, uint64_t dmle);
+void mrs_pcw_summary_full(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                          uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                          uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                          uint32_t *words, uint32_t format_error, uint32_t ddm,
+                          uint32_t dmle_on, uint32_t el_pairs);
 
 /*
  * BFP block of 16 receivers in MRS_BFP_BLOCK_WORDS words, with bit n of the 32-byte

@@ -44,6 +44,29 @@ inline uint32_t field(uint32_t word, int hi, int lo) {
 
 uint32_t log2_entry(uint64_t value);
 
+// Steps shared by DML1, DML2 and elevation DML
+
+struct DmlPeak {
+  int index;
+  uint32_t edge_hit;
+  int32_t frac;
+  uint64_t p1;
+};
+
+int dml_block_exponent(const int32_t *elem_i, const int32_t *elem_q, int count);
+int64_t dml_normalize(int32_t value, int b);
+uint64_t dml_energy_norm(const int32_t *elem_i, const int32_t *elem_q, int count, int b);
+uint32_t dml_direction_word(const uint32_t *planes, int stride, int halves, int s, int m);
+void dml_rotate(int64_t x, int64_t y, uint32_t direction, int64_t &a, int64_t &b);
+uint64_t dml_power(int64_t re, int64_t im);
+DmlPeak dml_peak(const uint64_t *power, int count);
+unsigned __int128 dml_noise_term(uint32_t tau_noise, uint32_t noise, int b, int ddm_exp);
+bool dml_residual_high(uint64_t r1, uint64_t energy, uint32_t tau_1,
+                       unsigned __int128 noise_term);
+uint64_t dml_pair_cost(const int64_t *row, const int64_t *other, uint32_t beta, uint64_t gain,
+                       int gain_frac);
+bool dml_two_targets(uint64_t r1, uint64_t energy, uint64_t c2, uint32_t tau_2);
+
 }  // namespace mrs
 
 #endif

@@ -26,9 +26,16 @@ uint64_t mrs_dml2_pack(uint32_t two, uint32_t index_a, uint32_t index_b) {
   return (uint64_t(two & 1) << 16) | (uint64_t(index_a & 0xFF) << 8) | (index_b & 0xFF);
 }
 
-void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
-                    uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
-                    uint32_t format_error) {
+uint64_t mrs_dmle_pack(uint32_t count, uint32_t index, int32_t frac, uint32_t index2,
+                       uint32_t edge_hit) {
+  return (uint64_t(count & 3) << 21) | (uint64_t(index & 0x3F) << 15) |
+         (uint64_t(uint32_t(frac) & 0xFF) << 7) | (uint64_t(index2 & 0x3F) << 1) | (edge_hit & 1);
+}
+
+void mrs_pcw_record_full(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf,
+                         uint64_t dml1, uint64_t dml2, uint32_t frame_flags,
+                         uint32_t read_error, uint32_t *words, uint32_t format_error,
+                         const int32_t *ddm, uint64_t dmle) {
   const uint32_t range = uint32_t(det >> 32) & 0xFF;
   const uint32_t doppler = uint32_t(det >> 25) & 0x7F;
   const uint32_t cfar_snr = uint32_t(det >> 16) & 0x1FF;
@@ -72,37 +79,68 @@ void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uin
   words[2] = index | (frac << 8) | (index2 << 16);
   words[3] = read_error ? 0 : (el_beam | (el_frac << 8) | (beam_snr << 16));
   words[4] = cfar_snr | (noise << 16);
+
+  // DDM demultiplexer result
+  if (ddm) {
+    words[1] |= (uint32_t(ddm[2]) & 1) << 31;
+    words[5] = (uint32_t(ddm[3]) & 0xFFF) | ((uint32_t(ddm[0]) & 0xF) << 16) |
+               ((uint32_t(ddm[1]) & 0x1F) << 24);
+  }
+
+  // Elevation DML result
+  if (!read_error) {
+    const uint32_t el_count = uint32_t(dmle >> 21) & 3;
+    const uint32_t el_index = uint32_t(dmle >> 15) & 0x3F;
+    const uint32_t el_frac = uint32_t(dmle >> 7) & 0xFF;
+    const uint32_t el_index2 = uint32_t(dmle >> 1) & 0x3F;
+    const uint32_t el_edge = uint32_t(dmle) & 1;
+    words[6] = el_count | (el_edge << 2) | (el_index << 8) | (el_frac << 16) | (el_index2 << 24);
+  }
+}
+
+void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
+                    uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
+                    uint32_t format_error) {
+  mrs_pcw_record_full(frame, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
+                      format_error, nullptr, 0);
 }
 
 void mrs_pcw_record_ddm(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
                         uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
                         uint32_t format_error, const int32_t *ddm) {
-  mrs_pcw_record(frame, seq, det, bf, dml1, dml2, frame_flags, read_error, words, format_error);
-  words[1] |= (uint32_t(ddm[2]) & 1) << 31;
-  words[5] = (uint32_t(ddm[3]) & 0xFFF) | ((uint32_t(ddm[0]) & 0xF) << 16) |
-             ((uint32_t(ddm[1]) & 0x1F) << 24);
+  mrs_pcw_record_full(frame, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
+                      format_error, ddm, 0);
+}
+
+void mrs_pcw_summary_full(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                          uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                          uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                          uint32_t *words, uint32_t format_error, uint32_t ddm,
+                          uint32_t dmle_on, uint32_t el_pairs) {
+  for (int w = 0; w < MRS_ENTRY_WORDS; w++) words[w] = 0;
+  words[0] = (frame & 0xFFFF) | ((records & 0x1FFF) << 16) | (2u << 30);
+  words[1] = (records & 0x1FFF) | ((total & 0xFFFF) << 16);
+  words[2] = (drops & 0xFFFF) | ((failed_writes & 0xFFFF) << 16);
+  words[3] = (requests & 0x1FFF) | ((flags & 0xFF) << 16) | ((format_error & 1) << 24) |
+             ((ddm & 1) << 25) | ((dmle_on & 1) << 26);
+  words[4] = (range_sat & 0xFFFF) | ((doppler_sat & 0xFFFF) << 16);
+  words[5] = (read_errors & 0xFFFF) | ((el_pairs & 0x1FFF) << 16);
 }
 
 void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
                      uint32_t failed_writes, uint32_t requests, uint32_t flags,
                      uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
                      uint32_t *words, uint32_t format_error) {
-  for (int w = 0; w < MRS_ENTRY_WORDS; w++) words[w] = 0;
-  words[0] = (frame & 0xFFFF) | ((records & 0x1FFF) << 16) | (2u << 30);
-  words[1] = (records & 0x1FFF) | ((total & 0xFFFF) << 16);
-  words[2] = (drops & 0xFFFF) | ((failed_writes & 0xFFFF) << 16);
-  words[3] = (requests & 0x1FFF) | ((flags & 0xFF) << 16) | ((format_error & 1) << 24);
-  words[4] = (range_sat & 0xFFFF) | ((doppler_sat & 0xFFFF) << 16);
-  words[5] = read_errors & 0xFFFF;
+  mrs_pcw_summary_full(frame, records, total, drops, failed_writes, requests, flags, range_sat,
+                       doppler_sat, read_errors, words, format_error, 0, 0, 0);
 }
 
 void mrs_pcw_summary_ddm(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
                          uint32_t failed_writes, uint32_t requests, uint32_t flags,
                          uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
                          uint32_t *words, uint32_t format_error, uint32_t ddm) {
-  mrs_pcw_summary(frame, records, total, drops, failed_writes, requests, flags, range_sat,
-                  doppler_sat, read_errors, words, format_error);
-  words[3] |= (ddm & 1) << 25;
+  mrs_pcw_summary_full(frame, records, total, drops, failed_writes, requests, flags, range_sat,
+                       doppler_sat, read_errors, words, format_error, ddm, 0, 0);
 }
 
 }  // extern "C"
