@@ -93,6 +93,7 @@ struct Frame {
   bool done = false;
   bool bfp() const { return cfg[MRS_CFG_CUBE_FORMAT] & 1; }
   bool ddm() const { return cfg[MRS_CFG_MIMO_MODE] & 1; }
+  bool dmle() const { return cfg[MRS_CFG_DMLE_CTRL] & 1; }
 };
 
 uint32_t sat16(uint32_t value) { return value > 0xFFFF ? 0xFFFF : value; }
@@ -225,6 +226,8 @@ struct mrs_model {
     const bool tdm_ok = n_tx >= 1 && n_tx <= 12 && n_loop >= 1 && n_loop <= 128 && n_samp >= 2 &&
                         n_samp <= 256 && !(n_samp & 1) && n_range >= 2 && n_range <= 256 &&
                         !(n_range & 1);
+    const uint32_t el_length = (cfg[MRS_CFG_DMLE_CTRL] >> 8) & 0xF;
+    if ((cfg[MRS_CFG_DMLE_CTRL] & 1) && (el_length < 3 || el_length > MRS_N_EL)) return false;
     if (!(cfg[MRS_CFG_MIMO_MODE] & 1)) return tdm_ok;
     const uint32_t n_ddm = cfg[MRS_CFG_N_DDM];
     return tdm_ok && n_tx >= 2 && n_ddm >= 1 && n_ddm < n_tx;
@@ -740,7 +743,7 @@ void mrs_model::process(Frame &frame) {
   }
 
   // Angle stage and records
-  uint32_t failed_writes = 0, read_errors = 0;
+  uint32_t failed_writes = 0, read_errors = 0, el_pairs = 0;
   bool capped_any = false;
   const uint8_t frame_flags = static_cast<uint8_t>(
       ((frame.range_sat || frame.doppler_sat) ? 1u << 4 : 0u) | (frame.tile_read_error ? 1u << 5 : 0u));
@@ -792,9 +795,17 @@ void mrs_model::process(Frame &frame) {
       frame.requests++;
       dml2 = mrs_dml2(cfg, large[1].data(), products.data(), scalars);
     }
+
+    // Elevation DML on the same elements
+    uint64_t dmle = 0;
+    if (frame.dmle() && !read_error)
+      dmle = mrs_dmle(cfg, large[MRS_TBL_EL_DIRECTION - 5].data(), large[MRS_TBL_EL_PAIR - 5].data(),
+                      elem_i, elem_q, noise, ddm[1], 0, nullptr, nullptr);
+    if (((dmle >> 21) & 3) == 2) el_pairs++;
+
     uint32_t words[MRS_ENTRY_WORDS];
-    mrs_pcw_record_ddm(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
-                       format_bad, ddm);
+    mrs_pcw_record_full(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
+                        format_bad, ddm, dmle);
     bool failed;
     write_entry(words, failed);
     if (failed) failed_writes++;
@@ -811,9 +822,10 @@ void mrs_model::process(Frame &frame) {
   if (capped_any) summary_flags |= 64;
   if (read_errors) summary_flags |= 128;
   uint32_t words[MRS_ENTRY_WORDS];
-  mrs_pcw_summary_ddm(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
-                      frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
-                      sat16(read_errors), words, frame.format_error, frame.ddm());
+  mrs_pcw_summary_full(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
+                       frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
+                       sat16(read_errors), words, frame.format_error, frame.ddm(), frame.dmle(),
+                       el_pairs);
   bool failed;
   write_entry(words, failed);
   cnt_frames_done++;
