@@ -337,7 +337,7 @@ module tb_dmle;
     tables = $sformatf("tables %0d and %0d", f.dir_table, f.pair_table);
     if (f.measure) tables = {tables, ", rate measured"};
     $display(
-        "tb_dmle: frame %0d in slot %0d at cycle %0d, enable %0d, L %0d, tau1 %0d, tau_noise %0d, tau2 %0d, %s",
+        "tb_dmle: frame %0d in slot %0d at cycle %0d, enable %0d, L %0d, thresholds %0d %0d %0d, %s",
         frame, slot, cycles, f.enable, f.len, f.tau1, f.tau_noise, f.tau2, tables);
     frame++;
   endtask
