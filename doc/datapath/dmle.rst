@@ -204,7 +204,10 @@ The expected noise residual of a single target is the noise in ``L - 1`` of the
 
 for a multiple ``k`` of the expected residual, which is 304 for ``k`` = 1.5,
 ``L`` = 8, ``|c|`` = 1 and ``N_ch`` = 192. In a DDM frame ``N_ch`` is 16, as
-for DML1.
+for DML1. The residual of a shorter column spreads over fewer dimensions and
+varies more, so program ``k`` = 3 for ``L`` of 6 or less. With ``k`` = 1.5 on
+the 6-element column of the accuracy scenes, 23 of 1,050 single targets at
+10 dB decided two targets, and with ``k`` = 3 none did (``dmle-thresholds``).
 
 Throughput
 ~~~~~~~~~~
@@ -231,3 +234,11 @@ per-element phase errors as for the azimuth row, and the grid is
 ``|u_1 - u_2| = 0.7 * 2 / (h_{L-1} - h_0 + 1)``. The double-precision
 reference is the DML formulation in NumPy on the same integer elements, with
 the refinement and the thresholds in double precision.
+
+With heights in whole half wavelengths the steering vectors repeat every 2 in
+``u``, so this grid spans one period. Vectors 0 and 63 are then neighbours on
+the circle, and a target past ``u`` = +-1 appears at the other end of the
+grid. The edge flag marks targets within about one step of ``u`` = +-1. On a
+uniform column of 6 or fewer elements at unit spacing, neighbouring vectors
+have ``|beta|`` above 0.984, so their pairs are degenerate (``g`` = 0) and a
+pair is reported only when its vectors are at least two steps apart.
