@@ -799,8 +799,9 @@ void mrs_model::process(Frame &frame) {
     // Elevation DML on the same elements
     uint64_t dmle = 0;
     if (frame.dmle() && !read_error)
-      dmle = mrs_dmle(cfg, large[MRS_TBL_EL_DIRECTION - 5].data(), large[MRS_TBL_EL_PAIR - 5].data(),
-                      elem_i, elem_q, noise, ddm[1], 0, nullptr, nullptr);
+      dmle = mrs_dmle(cfg, large[MRS_TBL_EL_DIRECTION - 5].data(),
+                      large[MRS_TBL_EL_PAIR - 5].data(), elem_i, elem_q, noise, ddm[1], 0,
+                      nullptr, nullptr);
     if (((dmle >> 21) & 3) == 2) el_pairs++;
 
     uint32_t words[MRS_ENTRY_WORDS];
