@@ -22,11 +22,21 @@ I64 = np.ctypeslib.ndpointer(np.int64, flags="C")
 U64 = np.ctypeslib.ndpointer(np.uint64, flags="C")
 I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
 
+
+class Int64OrNull(I64):
+    @classmethod
+    def from_param(cls, value):
+        return None if value is None else I64.from_param(value)
+
+
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
 DDM_CASE = os.path.join(HERE, "..", "tests", "cases", "model_ddm.json")
 CFG_CUBE_FORMAT = 24
 CFG_WORDS = 32
+EL_CTRL, EL_TAU1, EL_TAU_NOISE, EL_TAU2 = 28, 29, 30, 31
 EL_RESET = (0x0800, 1311, 304, 16384)
+EL_STEER = 64
+EL_OFFSETS = 32
 
 failures = []
 checks = 0
@@ -83,6 +93,14 @@ def load(path):
     lib.mrs_pcw_summary_ddm.argtypes = [u32] * 10 + [U32, u32, u32]
     lib.mrs_dml2.argtypes = [U32, U32, I64, I64]
     lib.mrs_dml2.restype = ctypes.c_uint64
+    lib.mrs_dmle.argtypes = [U32, U32, U32, I32, I32, u32, ctypes.c_int32, u32, Int64OrNull,
+                             Int64OrNull]
+    lib.mrs_dmle.restype = ctypes.c_uint64
+    lib.mrs_dmle_pack.argtypes = [u32, u32, ctypes.c_int32, u32, u32]
+    lib.mrs_dmle_pack.restype = ctypes.c_uint64
+    lib.mrs_pcw_record_full.argtypes = [u32, u32, u64, u64, u64, u64, u32, u32, U32, u32,
+                                        ctypes.c_void_p, u64]
+    lib.mrs_pcw_summary_full.argtypes = [u32] * 10 + [U32] + [u32] * 4
     return lib
 
 
@@ -93,7 +111,7 @@ def config(**fields):
     merged.update(fields)
     for name, value in merged.items():
         cfg[CFG[name]] = value & 0xFFFFFFFF
-    cfg[28:32] = EL_RESET
+    cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
     return cfg
 
 
@@ -562,6 +580,7 @@ def block_setup():
     cfg = np.zeros(CFG_WORDS, np.uint32)
     for name, value in fields.items():
         cfg[CFG[name]] = value & 0xFFFFFFFF
+    cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
     array = mrs_scene.Array(7)
     small = mrs_scene.small_tables(array, BLOCK_SPEC)
     large = mrs_scene.large_tables(array, {})
@@ -901,6 +920,597 @@ def check_dml(lib, rng, trials):
     print("  double precision decides two targets in %d of %d trials, the model in %d"
           % (two_reference, pairs, two_model))
     check(two_reference >= 0.9 * pairs, "double precision takes the two-target hypothesis")
+
+
+# Elevation DML
+
+class Column:
+    """Elevation subarray, heights in half wavelengths with position and phase errors"""
+
+    def __init__(self, seed, position_error=0.04, phase_error=0.1, heights=None, phase=None):
+        rng = np.random.default_rng(seed)
+        self.heights = np.arange(8) + rng.normal(0, position_error, 8)
+        self.phase = rng.normal(0, phase_error, 8)
+        if heights is not None:
+            self.heights, self.phase = np.asarray(heights, float), np.asarray(phase, float)
+        self.grid = (np.arange(EL_STEER) - 31.5) / 32
+
+    def steering_at(self, u, length=8):
+        return np.exp(1j * (np.pi * np.outer(np.atleast_1d(u), self.heights[:length]) +
+                            self.phase[:length]))
+
+    def steering(self, length=8):
+        return self.steering_at(self.grid, length)
+
+    def beamwidth(self, length):
+        return 2 / (self.heights[length - 1] - self.heights[0] + 1)
+
+
+def el_direction_table(steering):
+    """Table 7: bit p of d[s][k] in bit k of word 16 s + p"""
+    words = mrs_dml_tables.direction_words(steering)
+    planes = (words[:, None, :] >> np.arange(16)[None, :, None]) & 1
+    return np.sum(planes << np.arange(8), axis=2).astype(np.uint32).ravel()
+
+
+def el_pair_grid():
+    rows = np.arange(EL_STEER)[:, None]
+    offsets = np.arange(EL_OFFSETS)[None, :]
+    other = (rows + 1 + offsets) % EL_STEER
+    read = (offsets < EL_OFFSETS - 1) | (rows < EL_STEER // 2)
+    return np.broadcast_to(rows, other.shape), other, read
+
+
+def el_cross_terms(steering):
+    _, other, _ = el_pair_grid()
+    return np.einsum("ak,abk->ab", np.conj(steering), steering[other]) / steering.shape[1]
+
+
+def el_pair_table(steering):
+    """Table 8 for the L elements of steering: beta word and gain word of entry 32 a + t"""
+    cross = el_cross_terms(steering)
+    beta_i = np.clip(np.round(cross.real * 2**15), -32768, 32767).astype(np.int64)
+    beta_q = np.clip(np.round(cross.imag * 2**15), -32768, 32767).astype(np.int64)
+    with np.errstate(divide="ignore", invalid="ignore", over="ignore"):
+        gain = np.round(2**13 / (1 - np.abs(cross) ** 2))
+    gain = np.where((np.abs(cross) < 1) & (gain <= 2**18 - 1), gain, 0).astype(np.int64)
+    table = np.zeros(2 * EL_STEER * EL_OFFSETS, np.uint32)
+    table[0::2] = ((beta_i & 0xFFFF) | ((beta_q & 0xFFFF) << 16)).ravel()
+    table[1::2] = gain.ravel()
+    return table
+
+
+def el_tables(column, length):
+    return {7: el_direction_table(column.steering()), 8: el_pair_table(column.steering(length))}
+
+
+def el_config(length, enable=1, tau1=1311, tau_noise=304, tau2=16384):
+    cfg = config()
+    cfg[EL_CTRL] = (enable & 1) | (length << 8)
+    cfg[EL_TAU1], cfg[EL_TAU_NOISE], cfg[EL_TAU2] = tau1, tau_noise, tau2
+    return cfg
+
+
+def el_elements(rng, sub_i, sub_q):
+    """72 elements with the subarray at 64 on, and unrelated values everywhere else"""
+    elem_i = rng.integers(-2**19, 2**19, 72).astype(np.int32)
+    elem_q = rng.integers(-2**19, 2**19, 72).astype(np.int32)
+    elem_i[64:64 + len(sub_i)] = sub_i
+    elem_q[64:64 + len(sub_q)] = sub_q
+    return elem_i, elem_q
+
+
+def run_dmle(lib, cfg, tables, elem_i, elem_q, noise=0, ddm_exp=0, read_error=0):
+    products = np.zeros(2 * EL_STEER, np.int64)
+    scalars = np.zeros(11, np.int64)
+    result = lib.mrs_dmle(cfg, tables[7], tables[8], np.ascontiguousarray(elem_i, np.int32),
+                          np.ascontiguousarray(elem_q, np.int32), noise, ddm_exp, read_error,
+                          products, scalars)
+    return int(result), products, scalars
+
+
+def el_fields(result):
+    frac = (result >> 7) & 0xFF
+    return {"count": (result >> 21) & 3, "index": (result >> 15) & 0x3F,
+            "frac": frac - 256 if frac >= 128 else frac, "index2": (result >> 1) & 0x3F,
+            "edge": result & 1}
+
+
+def el_pack(count, index, frac, index2, edge):
+    return (count << 21) | (index << 15) | ((frac & 0xFF) << 7) | (index2 << 1) | edge
+
+
+def el_integer(cfg, tables, elem_i, elem_q, noise=0, ddm_exp=0):
+    """Elevation DML in integers, step by step from the datapath description"""
+    length = (int(cfg[EL_CTRL]) >> 8) & 0xF
+    i = np.zeros(8, np.int64)
+    q = np.zeros(8, np.int64)
+    i[:length] = elem_i[64:64 + length]
+    q[:length] = elem_q[64:64 + length]
+
+    # Block exponent and energy
+    u = 0
+    for v in np.concatenate([i, q]):
+        u |= (int(v) ^ (int(v) >> 19)) & 0x7FFFF
+    b = 15 - u.bit_length()
+    x, y = (i << b, q << b) if b >= 0 else (i >> -b, q >> -b)
+    e_raw = int(np.sum(i * i + q * q))
+    e_norm = e_raw << (2 * b) if b >= 0 else e_raw >> (-2 * b)
+    energy = (e_norm * length * 88861) >> 23
+
+    # Direction words and CORDIC
+    planes = np.asarray(tables[7], np.int64).reshape(EL_STEER, 16)
+    d = np.zeros((EL_STEER, 8), np.int64)
+    for p in range(16):
+        d |= ((planes[:, p:p + 1] >> np.arange(8)) & 1) << p
+    quadrant = (d >> 14) & 3
+    a = np.choose(quadrant, [4 * x, 4 * y, -4 * x, -4 * y])
+    c = np.choose(quadrant, [4 * y, -4 * x, -4 * y, 4 * x])
+    for stage in range(14):
+        up = ((d >> stage) & 1).astype(bool)
+        a_shift, c_shift = a >> stage, c >> stage
+        a, c = np.where(up, a - c_shift, a + c_shift), np.where(up, c + a_shift, c - a_shift)
+    r_i = (a.sum(axis=1) + 16) >> 5
+    r_q = (c.sum(axis=1) + 16) >> 5
+    power = [int(v) for v in (r_i * r_i >> 2) + (r_q * r_q >> 2)]
+
+    # Argmax and refinement
+    best = int(np.argmax(power))
+    edge = best in (0, EL_STEER - 1)
+    frac, p1 = 0, power[best]
+    if not edge:
+        pa, pb, pc = power[best - 1], power[best], power[best + 1]
+        big_d, nm = 2 * pb - pa - pc, abs(pc - pa)
+        mag = 0
+        if big_d:
+            h = max(0, big_d.bit_length() - 16)
+            mag = ((256 * (nm >> h)) // (big_d >> h) + 1) >> 1
+        frac = min(mag, 127) if pc > pa else -mag
+        p1 = pb + nm * mag // 1024
+
+    # Residual test
+    r1 = max(energy - p1, 0)
+    exponent, mantissa = (noise >> 11) & 0x1F, noise & 0x7FF
+    n = mantissa if exponent == 0 else (2048 + mantissa) << (exponent - 1)
+    shift = 2 * (b - ddm_exp) - 12
+    t_n = (int(cfg[EL_TAU_NOISE]) * n) << shift if shift >= 0 else \
+        (int(cfg[EL_TAU_NOISE]) * n) >> -shift
+    rejected = not edge and (r1 << 16) > int(cfg[EL_TAU1]) * energy and r1 > t_n
+
+    # Pair costs over the read entries
+    rows, other, read = el_pair_grid()
+    words = np.asarray(tables[8], np.int64).reshape(EL_STEER, EL_OFFSETS, 2)
+    beta_i = ((words[..., 0] & 0xFFFF) ^ 0x8000) - 0x8000
+    beta_q = ((words[..., 0] >> 16) ^ 0x8000) - 0x8000
+    gain = words[..., 1] & 0x3FFFF
+    rc_i, rc_q = r_i[other], r_q[other]
+    v_i = np.clip((beta_i * rc_i - beta_q * rc_q + 2**14) >> 15, -2**17, 2**17 - 1)
+    v_q = np.clip((beta_i * rc_q + beta_q * rc_i + 2**14) >> 15, -2**17, 2**17 - 1)
+    w = r_i[rows] * v_i + r_q[rows] * v_q
+    p = np.array(power, np.int64)
+    sigma = np.maximum(p[rows] + p[other] - (w >> 1), 0)
+    cost = np.minimum((sigma * gain) >> 13, 2**32 - 1)
+    cost = np.where(read, cost, -1)
+    k = int(np.argmax(cost))
+    c2 = int(cost.ravel()[k])
+    low, high = sorted((k // EL_OFFSETS, int(other.ravel()[k])))
+    two = rejected and (r1 << 12) > int(cfg[EL_TAU2]) * max(energy - c2, 0)
+
+    if two:
+        result = el_pack(2, low, 0, high, 0)
+    else:
+        result = el_pack(1, best, frac, 0, int(edge))
+    scalars = [b, energy, p1, best, r1, min(t_n, 2**63 - 1), c2, low, high, int(rejected),
+               int(two)]
+    products = np.stack([r_i, r_q], axis=1).ravel()
+    return result, products, scalars
+
+
+def el_double(x, steering, gain_words, tau1=1311 / 65536, tau2=4.0):
+    """Double-precision DML on the same integer elements: argmax, refined P1, best pair
+    among the entries with a gain, and the decision without the noise term"""
+    length = steering.shape[1]
+    y = np.conj(steering) @ x[:length]
+    power = np.abs(y) ** 2 / length
+    energy = float(np.sum(np.abs(x[:length]) ** 2))
+    best = int(np.argmax(power))
+    edge = best in (0, EL_STEER - 1)
+    p1 = power[best]
+    if not edge:
+        pa, pb, pc = power[best - 1:best + 2]
+        curve = 2 * pb - pa - pc
+        p1 = pb + (pc - pa) ** 2 / (8 * curve) if curve > 0 else pb
+    rejected = not edge and energy - p1 > tau1 * energy
+    rows, other, read = el_pair_grid()
+    beta = el_cross_terms(steering)
+    with np.errstate(divide="ignore", invalid="ignore"):
+        cost = (np.abs(y[rows]) ** 2 + np.abs(y[other]) ** 2 -
+                2 * np.real(beta * np.conj(y[rows]) * y[other]))
+        cost = cost / (length * (1 - np.abs(beta) ** 2))
+    usable = read & (np.asarray(gain_words).reshape(EL_STEER, EL_OFFSETS) > 0)
+    cost = np.where(usable, cost, 0)
+    k = int(np.argmax(cost))
+    c2 = float(cost.ravel()[k])
+    pair = tuple(sorted((k // EL_OFFSETS, int(other.ravel()[k]))))
+    two = rejected and energy - p1 > tau2 * (energy - c2)
+    return best, pair, two
+
+
+def el_scene(column, rng, targets, level, noise=0.0):
+    """Integer subarray of targets (u, amplitude) with random phases and complex noise"""
+    x = np.zeros(8, complex)
+    for u, amplitude in targets:
+        x += amplitude * np.exp(2j * np.pi * rng.uniform()) * column.steering_at(u)[0]
+    x += np.sqrt(noise / 2) * (rng.standard_normal(8) + 1j * rng.standard_normal(8))
+    sub_i, sub_q = row_words(x, level)
+    return sub_i, sub_q
+
+
+def el_entry(a, c):
+    """Table 8 entry of the pair (a, c) as the schedule reads it"""
+    rows, other, read = el_pair_grid()
+    hit = read & (((rows == a) & (other == c)) | ((rows == c) & (other == a)))
+    return int(np.flatnonzero(hit.ravel())[0])
+
+
+def check_dmle(lib, rng, trials):
+    column = Column(19)
+    k_gain = mrs_dml_tables.cordic_gain()
+    tables = {length: el_tables(column, length) for length in range(3, 9)}
+
+    print("elevation DML scalar product PSNR at L = 8")
+    cfg = el_config(8)
+    steering = column.steering()
+    error = 0.0
+    for _ in range(20):
+        sub_i = rng.integers(-2**19, 2**19, 8).astype(np.int32)
+        sub_q = rng.integers(-2**19, 2**19, 8).astype(np.int32)
+        elem_i, elem_q = el_elements(rng, sub_i, sub_q)
+        _, products, scalars = run_dmle(lib, cfg, tables[8], elem_i, elem_q)
+        r = (products[0::2] + 1j * products[1::2]) * 2.0 ** (-int(scalars[0]))
+        reference = k_gain / 8 * (np.conj(steering) @ (sub_i + 1j * sub_q))
+        error += np.sum(np.abs(r - reference) ** 2)
+    psnr = 10 * np.log10((k_gain * 2**19) ** 2 / (error / (20 * EL_STEER)))
+    check(psnr >= 90, "PSNR %.1f dB" % psnr)
+
+    print("elevation DML against its integer steps")
+    same = 0
+    kinds = {"one": 0, "edge": 0, "two": 0}
+    count = max(trials, 30)
+    for n in range(count):
+        length = 3 + n % 6
+        cfg = el_config(length, tau1=int(rng.integers(300, 3000)),
+                        tau_noise=int(rng.integers(0, 1000)), tau2=int(rng.integers(4096, 40000)))
+        targets = [(rng.uniform(-1, 1), 1.0) for _ in range(1 + n % 2)]
+        level = 10 ** rng.uniform(1, 5.3)
+        sub_i, sub_q = el_scene(column, rng, targets, level, noise=rng.uniform(0, 0.1))
+        elem_i, elem_q = el_elements(rng, sub_i, sub_q)
+        noise = 0 if n % 3 == 0 else noise_word(int(rng.integers(0, 32)),
+                                                int(rng.integers(0, 2048)))
+        ddm_exp = 0 if n % 4 else int(rng.integers(-16, 7))
+        result, products, scalars = run_dmle(lib, cfg, tables[length], elem_i, elem_q, noise,
+                                             ddm_exp)
+        want, want_products, want_scalars = el_integer(cfg, tables[length], elem_i, elem_q,
+                                                       noise, ddm_exp)
+        same += (result == want and np.array_equal(products, want_products) and
+                 [int(v) for v in scalars] == want_scalars)
+        fields = el_fields(result)
+        kinds["two" if fields["count"] == 2 else "edge" if fields["edge"] else "one"] += 1
+    check(same == count, "%d of %d detections equal in result, products and scalars, L = 3 to 8"
+          % (same, count))
+    check(min(kinds.values()) > 0, "one target, edge and two targets all occur (%s)" % kinds)
+
+    print("elevation DML: noiseless single targets on the grid")
+    for length in (3, 4, 5, 6, 8):
+        cfg = el_config(length)
+        vectors = rng.choice(np.arange(2, EL_STEER - 2), 8, replace=False)
+        same = ones = 0
+        for s in vectors:
+            sub_i, sub_q = el_scene(column, rng, [(column.grid[s], 1.0)], 2 ** rng.uniform(8, 18.5))
+            elem_i, elem_q = el_elements(rng, sub_i, sub_q)
+            fields = el_fields(run_dmle(lib, cfg, tables[length], elem_i, elem_q)[0])
+            best, _, _ = el_double(sub_i + 1j * sub_q, column.steering(length),
+                                   tables[length][8][1::2])
+            same += fields["index"] == best == s
+            ones += fields["count"] == 1 and fields["edge"] == 0
+        check(same == len(vectors) and ones == len(vectors),
+              "L = %d: s* equals the double-precision argmax in %d of %d, count 1 in %d"
+              % (length, same, len(vectors), ones))
+
+    print("elevation DML: noiseless pairs off the grid, 1.5 to 2.5 beamwidths apart")
+    pair_cases = []
+    for length in (4, 6, 8):
+        cfg = el_config(length)
+        width = column.beamwidth(length)
+        cases = max(trials // 5, 8)
+        twos = agree = 0
+        for _ in range(cases):
+            spacing = rng.uniform(1.5, 2.5) * width
+            centre = rng.uniform(-0.9 + spacing / 2, 0.9 - spacing / 2)
+            targets = [(centre - spacing / 2, 1.0), (centre + spacing / 2, 1.0)]
+            sub_i, sub_q = el_scene(column, rng, targets, 2**16)
+            elem_i, elem_q = el_elements(rng, sub_i, sub_q)
+            result, _, scalars = run_dmle(lib, cfg, tables[length], elem_i, elem_q)
+            fields = el_fields(result)
+            _, pair, two = el_double(sub_i + 1j * sub_q, column.steering(length),
+                                     tables[length][8][1::2])
+            twos += fields["count"] == 2 and bool(two)
+            agree += (fields["index"], fields["index2"]) == pair
+            pair_cases.append((length, elem_i, elem_q, result, int(scalars[6])))
+        check(twos == cases and agree == cases,
+              "L = %d: count 2 in %d of %d, the double-precision pair in %d"
+              % (length, twos, cases, agree))
+
+    print("elevation DML: degenerate pair entries")
+    moved = 0
+    for length, elem_i, elem_q, result, c2 in pair_cases[-8:]:
+        fields = el_fields(result)
+        table = {7: tables[length][7], 8: tables[length][8].copy()}
+        table[8][2 * el_entry(fields["index"], fields["index2"]) + 1] = 0
+        _, _, scalars = run_dmle(lib, el_config(length), table, elem_i, elem_q)
+        moved += (int(scalars[7]), int(scalars[8])) != (fields["index"], fields["index2"]) and \
+            0 < int(scalars[6]) < c2
+    check(moved == 8, "the winning entry with g = 0 loses to the next pair (%d of 8)" % moved)
+    length, elem_i, elem_q, result, _ = pair_cases[0]
+    table = {7: tables[length][7], 8: tables[length][8].copy()}
+    table[8][1::2] = 0
+    got, _, scalars = run_dmle(lib, el_config(length), table, elem_i, elem_q)
+    check(el_fields(got)["count"] == 1 and scalars[6] == 0 and scalars[9] == 1,
+          "a pair scene with every gain 0 keeps one target (C2 %d)" % scalars[6])
+    gains = tables[3][8][1::2]
+    cfg = el_config(3)
+    tried = degenerate_wins = 0
+    for n in range(max(trials, 30)):
+        targets = [(rng.uniform(-0.9, 0.9), 1.0) for _ in range(1 + n % 2)]
+        sub_i, sub_q = el_scene(column, rng, targets, 2**14, noise=0.05)
+        elem_i, elem_q = el_elements(rng, sub_i, sub_q)
+        _, _, scalars = run_dmle(lib, cfg, tables[3], elem_i, elem_q)
+        if scalars[6] > 0:
+            tried += 1
+            degenerate_wins += gains[el_entry(int(scalars[7]), int(scalars[8]))] == 0
+    check(tried > 0 and degenerate_wins == 0 and np.sum(gains == 0) > 0,
+          "L = 3: %d of %d entries degenerate, none of them wins in %d scenes"
+          % (np.sum(gains == 0), len(gains), tried))
+
+    print("elevation DML: skipped detections")
+    length, elem_i, elem_q, result, _ = pair_cases[-1]
+    _, products, scalars = run_dmle(lib, el_config(length), tables[length], elem_i, elem_q)
+    failed, failed_products, failed_scalars = run_dmle(lib, el_config(length), tables[length],
+                                                       elem_i, elem_q, read_error=1)
+    off, _, off_scalars = run_dmle(lib, el_config(length, enable=0), tables[length], elem_i,
+                                   elem_q)
+    idle = run_dmle(lib, el_config(0, enable=0), tables[length], elem_i, elem_q)[0]
+    check(result != 0 and failed == 0 and np.array_equal(products, failed_products) and
+          np.array_equal(scalars, failed_scalars), "read error gives 0, the steps still run")
+    check(off == 0 and np.array_equal(scalars, off_scalars) and idle == 0,
+          "ENABLE 0 gives 0, also with LEN 0")
+    check(lib.mrs_table_words(7) == 1024 and lib.mrs_table_words(8) == 4096 and
+          lib.mrs_table_words(9) == 0, "tables 7 and 8 have 1,024 and 4,096 words")
+
+
+def check_dmle_fields(lib):
+    print("elevation DML record and summary fields")
+    det = lib.mrs_det_pack(77, 100, 300, 0x1234)
+    bf = lib.mrs_bf_pack(10, 3, -5, 200)
+    dml1 = lib.mrs_dml1_pack(130, -7, 0, 0, 0)
+    info = np.array([11, -3, 1, -700], np.int32)
+    ok = True
+    for count, index, frac, index2, edge in ((1, 5, -128, 0, 0), (2, 0, 0, 63, 0), (1, 63, 0, 0, 1),
+                                             (1, 42, 127, 0, 0)):
+        dmle = lib.mrs_dmle_pack(count, index, frac, index2, edge)
+        ok &= dmle == el_pack(count, index, frac, index2, edge)
+        for error, format_error in ((0, 0), (1, 0), (0, 1)):
+            plain = np.zeros(8, np.uint32)
+            words = np.zeros(8, np.uint32)
+            lib.mrs_pcw_record_ddm(4, 9, det, bf, dml1, 0, 0x10, error, plain, format_error, info)
+            lib.mrs_pcw_record_full(4, 9, det, bf, dml1, 0, 0x10, error, words, format_error,
+                                    info.ctypes.data, dmle)
+            bits = sum(int(w) << (32 * k) for k, w in enumerate(words))
+            base = sum(int(w) << (32 * k) for k, w in enumerate(plain))
+            fields = (count | edge << 2 | index << 8 | (frac & 0xFF) << 16 | index2 << 24) << 192
+            ok &= bits == base | (0 if error or format_error else fields)
+    plain = np.zeros(8, np.uint32)
+    words = np.zeros(8, np.uint32)
+    lib.mrs_pcw_record(4, 9, det, bf, dml1, 0, 0x10, 0, plain, 0)
+    lib.mrs_pcw_record_full(4, 9, det, bf, dml1, 0, 0x10, 0, words, 0, None, 0)
+    ok &= np.array_equal(plain, words)
+    check(ok, "bits 193:192, 194, 205:200, 215:208 and 221:216 hold the result, zero on a read "
+          "or format error, the rest as before")
+    plain = np.zeros(8, np.uint32)
+    words = np.zeros(8, np.uint32)
+    lib.mrs_pcw_summary_ddm(3, 5, 6, 0, 0, 1, 0x81, 0, 0, 1, plain, 1, 1)
+    lib.mrs_pcw_summary_full(3, 5, 6, 0, 0, 1, 0x81, 0, 0, 1, words, 1, 1, 1, 4097)
+    bits = sum(int(w) << (32 * k) for k, w in enumerate(words))
+    base = sum(int(w) << (32 * k) for k, w in enumerate(plain))
+    check(bits == base | (1 << 122) | (4097 << 176), "summary flag 10 at bit 122, el_pairs in "
+          "bits 188:176")
+
+
+def fresh_model(lib):
+    model = BlockModel.__new__(BlockModel)
+    model.lib, model.handle, model.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
+    model.released = 0
+    return model
+
+
+def el_snapshot_elements(lib, model, cfg, small, record):
+    """Calibrated elements of a record's cell from the model's Doppler cube"""
+    r, d = int(record[1]) & 0xFF, (int(record[1]) >> 8) & 0x7F
+    if cfg[CFG_CUBE_FORMAT] & 1:
+        blocks = model.memory(DC_BASE + (r * 128 + d) * 384, 384).view(np.uint32).reshape(12, 8)
+        groups = (int(cfg[CFG["n_tx"]]) + 3) // 4
+        snapshot = np.zeros(192, np.uint32)
+        for t in range(4 * groups):
+            snapshot[16 * t:16 * t + 16] = bfp_decode_words(lib, blocks[t])
+    else:
+        snapshot = model.memory(DC_BASE + (r * 128 + d) * 768, 768).view(np.uint32).copy()
+    elem_i = np.zeros(72, np.int32)
+    elem_q = np.zeros(72, np.int32)
+    lib.mrs_snap_calibrate(np.array(small[3], np.uint32), np.array(small[4], np.uint32),
+                           snapshot, elem_i, elem_q)
+    return elem_i, elem_q
+
+
+def el_word(result):
+    fields = el_fields(result)
+    return (fields["count"] | fields["edge"] << 2 | fields["index"] << 8 |
+            (fields["frac"] & 0xFF) << 16 | fields["index2"] << 24)
+
+
+def check_block_dmle_registers(lib):
+    print("block model: elevation DML registers, commit rule and tables")
+    model = fresh_model(lib)
+    addresses = (0x170, 0x174, 0x178, 0x17C)
+    check([model.read(a) for a in addresses] == [(v, 0) for v in EL_RESET],
+          "DMLE_CTRL, DMLE_TAU1, DMLE_TAU_NOISE, DMLE_TAU2 reset to 0x0800, 1311, 304, 16384")
+    for addr in addresses:
+        model.write(addr, 0xFFFFFFFF)
+    check([model.read(a)[0] for a in addresses] == [0xF01, 0xFFFF, 0xFFFF, 0xFFFF] and
+          model.refused == 0, "fields ENABLE and LEN, and 16-bit thresholds")
+
+    def commit(ctrl):
+        trial = fresh_model(lib)
+        trial.write(0x170, ctrl)
+        error = lib.mrs_model_apb_write(trial.handle, 0x004, 1, 0xF)
+        return error, lib.mrs_model_armed(trial.handle)
+
+    accepted = [length for length in range(16) if commit(1 | length << 8) == (0, 1)]
+    refused = [length for length in range(16) if commit(1 | length << 8) == (1, 0)]
+    check(accepted == list(range(3, 9)) and refused == [0, 1, 2] + list(range(9, 16)),
+          "ENABLE 1 commits with LEN 3 to 8 only, PSLVERR and not armed otherwise")
+    check(all(commit(length << 8) == (0, 1) for length in range(16)),
+          "LEN is not checked when ENABLE is 0")
+    armed = fresh_model(lib)
+    armed.write(0x004, 1)
+    check(all(lib.mrs_model_apb_write(armed.handle, a, 5, 0xF) == 1 for a in addresses) and
+          armed.read(0x174)[0] == 1311, "writes refused while the set is armed")
+
+    model = fresh_model(lib)
+    model.write(0x038, 0xFFFFFFFF)
+    check(model.read(0x038)[0] == 0x10F, "TBL_SEL keeps ID bits 3:0 and SET")
+
+    def table_write(table_id, index, hold):
+        model.write(0x004, 2 if hold else 0)
+        model.write(0x038, table_id)
+        model.write(0x03C, index)
+        return lib.mrs_model_apb_write(model.handle, 0x040, 0x12345678, 0xF)
+
+    model.refused = 0
+    results = [table_write(7, 0, False), table_write(8, 0, False), table_write(7, 1023, True),
+               table_write(7, 1024, True), table_write(8, 4095, True), table_write(8, 4096, True),
+               table_write(9, 0, True), table_write(15, 0, True)]
+    check(results == [1, 1, 0, 1, 0, 1, 1, 1] and model.refused == 0,
+          "tables 7 and 8 take writes under ANGLE_HOLD up to words 1,023 and 4,095, IDs 9 to 15 "
+          "are refused (%s)" % results)
+
+
+# Two targets in one cell 2.2 elevation beamwidths apart, seen by a subarray that
+# takes the first 8 azimuth channels as its column
+EL_BLOCK_TARGETS = [{"range": 10, "doppler": 20, "az": 80, "amp": 0.05},
+                    {"range": 10, "doppler": 20, "az": 160, "amp": 0.05, "phase": 2.0}]
+
+
+def el_block_setup():
+    spec = dict(mrs_dml_tables.defaults())
+    spec.update(BLOCK_SPEC)
+    fields = mrs_scene.config_words(spec)
+    cfg, small, large, _ = block_setup()
+    array = mrs_scene.Array(7)
+    small = dict(small)
+    small[3] = list(small[3][:64]) + list(range(8))
+    words = mrs_scene.frame_samples(array, fields, {"noise": 20,
+                                                    "targets": BLOCK_TARGETS + EL_BLOCK_TARGETS},
+                                    np.random.default_rng(5))
+    column = Column(0, heights=array.az[:8], phase=array.phase[:8])
+    return cfg, small, large, mrs_scene.frame_beats(fields, words), column
+
+
+def check_block_dmle(lib):
+    check_block_dmle_registers(lib)
+    cfg, small, large, beats, column = el_block_setup()
+    length = 6
+    el = el_tables(column, length)
+    large = dict(large)
+    large[7], large[8] = [int(w) for w in el[7]], [int(w) for w in el[8]]
+    cfg_on = cfg.copy()
+    cfg_on[EL_CTRL] = 1 | length << 8
+    cfg_on[EL_TAU1:EL_TAU2 + 1] = EL_RESET[1:]
+
+    for bfp in (0, 1):
+        print("block model: a %s frame with elevation DML against the units"
+              % ("BFP" if bfp else "16-bit"))
+        cfg_off = cfg.copy()
+        cfg_off[CFG_CUBE_FORMAT] = bfp
+        cfg_el = cfg_on.copy()
+        cfg_el[CFG_CUBE_FORMAT] = bfp
+        plain = BlockModel(lib, cfg_off, small, large)
+        plain.stream(beats)
+        model = BlockModel(lib, cfg_el, small, large)
+        model.stream(beats)
+        plain_records, plain_summaries = records_of(plain.entries())
+        records, summaries = records_of(model.entries())
+        same = want_pairs = 0
+        counts = set()
+        for got, base in zip(records, plain_records):
+            elem_i, elem_q = el_snapshot_elements(lib, model, cfg_el, small, got)
+            result = lib.mrs_dmle(cfg_el, el[7], el[8], elem_i, elem_q, int(got[4]) >> 16, 0, 0,
+                                  None, None)
+            want = base.copy()
+            want[6] = el_word(result)
+            same += np.array_equal(got, want)
+            want_pairs += el_fields(result)["count"] == 2
+            counts.add(el_fields(result)["count"])
+        check(model.refused == 0 and len(records) == len(plain_records) >= 3 and
+              same == len(records) and not any(r[6] for r in plain_records) and 2 in counts,
+              "%d records: the frame without it plus the unit's result in bits 221:192 (counts %s)"
+              % (len(records), sorted(counts)))
+        if not bfp:
+            tdm_records = records
+        want = plain_summaries[0].copy()
+        want[3] |= 1 << 26
+        want[5] |= want_pairs << 16
+        check(np.array_equal(summaries[0], want) and not plain_summaries[0][3] >> 26 & 1,
+              "summary: flag 10 and el_pairs %d, the rest as without it" % want_pairs)
+
+    print("block model: elevation DML with failed snapshot reads")
+    model = BlockModel(lib, cfg_on, small, large)
+    r, d = int(records[0][1]) & 0xFF, (int(records[0][1]) >> 8) & 0x7F
+    address = DC_BASE + (r * 128 + d) * 768
+    lib.mrs_model_error_range(model.handle, address, address + 768, 1)
+    model.stream(beats)
+    failed, failed_summaries = records_of(model.entries())
+    check(failed[0][6] == 0 and (failed[0][1] >> 24) & 2 and
+          all(np.array_equal(a[6], b[6]) for a, b in zip(failed[1:], tdm_records[1:])),
+          "read error: elevation fields zero, later records unchanged")
+    cfg_bfp = cfg_on.copy()
+    cfg_bfp[CFG_CUBE_FORMAT] = 1
+    model = BlockModel(lib, cfg_bfp, small, large)
+    address = DC_BASE + (r * 128 + d) * 384
+    lib.mrs_model_corrupt_range(model.handle, address + 32, address + 64)
+    model.stream(beats)
+    bad = records_of(model.entries())[0][0]
+    check(bad[6] == 0 and (bad[1] >> 24) & 0x42 == 0x42, "format error: elevation fields zero")
+
+    print("block model: frames with elevation DML off, on and off")
+    mixed = BlockModel(lib, cfg, small, large)
+    mixed.stream(beats)
+    mixed.write(0x170, int(cfg_on[EL_CTRL]))
+    mixed.write(0x004, 1)
+    mixed.stream(beats)
+    mixed.write(0x170, 0x0F00)
+    mixed.write(0x004, 1)
+    mixed.stream(beats)
+    plain = BlockModel(lib, cfg, small, large)
+    plain.stream(beats)
+    on = BlockModel(lib, cfg_on, small, large)
+    on.stream(beats)
+    entries = mixed.entries()
+    same = mixed.refused == 0
+    for number, expected in ((0, plain.entries()), (1, on.entries()), (2, plain.entries())):
+        got = [e for e in entries if e[0] & 0xFFFF == number]
+        same &= len(got) == len(expected) and all(
+            np.array_equal(a[1:], b[1:]) for a, b in zip(got, expected))
+    check(same, "each frame gives the entries of its own setting, LEN 15 unused when off")
 
 
 # DDM demultiplexer
@@ -1317,6 +1927,7 @@ def ddm_block_setup(case):
     cfg = np.zeros(CFG_WORDS, np.uint32)
     for name, value in fields.items():
         cfg[CFG[name]] = value & 0xFFFFFFFF
+    cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
     array = mrs_scene.Array(7)
     small = mrs_scene.small_tables(array, case["table_sets"][0])
     large = mrs_scene.large_tables(array, {})
@@ -1353,8 +1964,13 @@ def expected_ddm_records(lib, model, cfg, small, large, records):
         if (dml1 >> 1) & 1:
             requests += 1
             dml2 = lib.mrs_dml2(cfg, pair, products, scalars)
+        dmle = 0
+        if cfg[EL_CTRL] & 1:
+            dmle = lib.mrs_dmle(cfg, np.array(large[7], np.uint32), np.array(large[8], np.uint32),
+                                elem_i, elem_q, noise, int(info[1]), 0, None, None)
         words = np.zeros(8, np.uint32)
-        lib.mrs_pcw_record_ddm(0, seq, det, bf, dml1, dml2, 0, 0, words, 0, info)
+        lib.mrs_pcw_record_full(0, seq, det, bf, dml1, dml2, 0, 0, words, 0,
+                                info.ctypes.data, dmle)
         expected.append(words)
     return expected
 
@@ -1405,6 +2021,60 @@ def check_block_ddm(lib, case):
     bfp_records = records_of(bfp.entries())[0]
     check([ddm_fields(r)[:2] for r in bfp_records] == [ddm_fields(r)[:2] for r in records],
           "BFP frame: same full indices and rotations")
+
+    # Elevation DML after the demultiplexer, with the detection's exponent
+    print("block model: a DDM frame with elevation DML")
+    large = dict(large)
+    tables = el_tables(Column(19), 8)
+    large[7], large[8] = [int(w) for w in tables[7]], [int(w) for w in tables[8]]
+    cfg_el = cfg.copy()
+    cfg_el[EL_CTRL:EL_TAU2 + 1] = (0x0801, 1311, 304 * 12, 16384)
+    model = BlockModel(lib, cfg_el, small, large)
+    model.stream(beats)
+    records, summaries = records_of(model.entries())
+    expected = expected_ddm_records(lib, model, cfg_el, small, large, records)
+    check(model.refused == 0 and len(records) >= 4 and
+          all(np.array_equal(a, b) for a, b in zip(records, expected)) and
+          all(r[6] for r in records),
+          "%d records equal the units with mrs_dmle on the demultiplexed elements" % len(records))
+    flags = (int(summaries[0][3]) >> 16) & 0x7FF
+    check(flags == 0x600, "summary flags 0x%03X: flags 9 and 10" % flags)
+
+    # With DMLE_TAU1 and DMLE_TAU2 at 0 a record has two targets exactly when R1 > T_n, so
+    # a DMLE_TAU_NOISE between the two noise terms shows which exponent the block took
+    chosen = None
+    for seq, record in enumerate(records):
+        r, d = int(record[1]) & 0xFF, (int(record[1]) >> 8) & 0x7F
+        snapshot = model.memory(DC_BASE + (r * 128 + d) * 768, 768).view(np.uint32).copy()
+        demuxed = np.zeros(192, np.uint32)
+        info = np.zeros(4, np.int32)
+        lib.mrs_ddm_demux(m, int(cfg[CFG["n_ddm"]]), int(cfg[CFG["ddm_weak"]]), d, snapshot,
+                          demuxed, info)
+        elem_i = np.zeros(72, np.int32)
+        elem_q = np.zeros(72, np.int32)
+        lib.mrs_snap_calibrate(np.array(small[3], np.uint32), np.array(small[4], np.uint32),
+                               demuxed, elem_i, elem_q)
+        probe = cfg_el.copy()
+        probe[EL_TAU1:EL_TAU2 + 1] = (0, 4096, 0)
+        noise = int(record[4]) >> 16
+        own = run_dmle(lib, probe, tables, elem_i, elem_q, noise, int(info[1]))[2]
+        zero = run_dmle(lib, probe, tables, elem_i, elem_q, noise, 0)[2]
+        terms = sorted((own[5] / 4096, zero[5] / 4096))
+        if info[1] != 0 and own[4] > 0 and 0 < own[3] < EL_STEER - 1:
+            tau = int(np.sqrt(own[4] / max(terms[1], 1e-30) * own[4] / max(terms[0], 1e-30)))
+            if 0 < tau < 65536 and terms[0] * tau < own[4] < terms[1] * tau:
+                chosen = (seq, tau)
+                break
+    found = chosen is not None
+    if found:
+        cfg_el[EL_TAU1:EL_TAU2 + 1] = (0, chosen[1], 0)
+        model = BlockModel(lib, cfg_el, small, large)
+        model.stream(beats)
+        records = records_of(model.entries())[0]
+        expected = expected_ddm_records(lib, model, cfg_el, small, large, records)
+        found = all(np.array_equal(a, b) for a, b in zip(records, expected))
+    check(found, "noise term of record %s decided with the DDM exponent (DMLE_TAU_NOISE %s)"
+          % ((chosen[0], chosen[1]) if chosen else ("none", "not found")))
 
 
 # Error of a Doppler output near half scale against the exact phase step. The
@@ -1531,7 +2201,8 @@ def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("library", help="shared library of the model")
     parser.add_argument("--trials", type=int, default=200)
-    parser.add_argument("--only", choices=["ddm", "admission"], help="run one group of checks")
+    parser.add_argument("--only", choices=["ddm", "admission", "dmle"],
+                        help="run one group of checks")
     args = parser.parse_args()
     lib = load(args.library)
     if args.only == "ddm":
@@ -1547,6 +2218,11 @@ def main():
     if args.only == "admission":
         load_block(lib)
         check_block_admission(lib)
+    if args.only == "dmle":
+        load_block(lib)
+        check_dmle(lib, np.random.default_rng(43), args.trials)
+        check_dmle_fields(lib)
+        check_block_dmle(lib)
     if args.only:
         passed = checks - len(failures)
         print("%d passed, %d failed" % (passed, len(failures)))
@@ -1559,6 +2235,7 @@ def main():
     check_beamformer(lib, rng)
     check_cfar(lib)
     check_dml(lib, rng, args.trials)
+    check_dmle(lib, np.random.default_rng(43), args.trials)
     check_bfp_reciprocal()
     check_bfp(lib, np.random.default_rng(23))
     load_block(lib)
@@ -1566,12 +2243,14 @@ def main():
     check_ddm_demux(lib, np.random.default_rng(37), args.trials)
     check_ddm_exponent_rules(lib, np.random.default_rng(41))
     check_ddm_fields(lib)
+    check_dmle_fields(lib)
     check_ddm_registers(lib)
     with open(DDM_CASE) as handle:
         case = json.load(handle)
     check_block_ddm(lib, case)
     check_ddm_reference(lib, case, args.trials)
     check_block_admission(lib)
+    check_block_dmle(lib)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0
