@@ -72,6 +72,7 @@ endef
 include tools/tools.mk
 -include dv/unit/*/unit.mk
 -include dv/top/top.mk
+include dv/model/dmle.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
