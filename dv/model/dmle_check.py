@@ -234,6 +234,10 @@ def compare(lib, case):
         lines.append(f"result: spec {ref.unpack(word)}, model {ref.unpack(got_word)}")
     if word == 0:
         return word, lines
+    # Clamp T_n as the model reports it. R1 is below 2^32, so the clamp never changes
+    # the residual test.
+    scalars = list(scalars)
+    scalars[5] = min(scalars[5], (1 << 63) - 1)
     for n, name in enumerate(ref.SCALAR_NAMES):
         if int(got_scalars[n]) != int(scalars[n]):
             lines.append(f"{name}: spec {scalars[n]}, model {int(got_scalars[n])}")
