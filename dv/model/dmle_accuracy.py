@@ -465,7 +465,29 @@ def run_thresholds(lib, rng, trials):
         print(f"dmle-thresholds: pairs at 20 dB decide two in {100.0 * pair_two / len(pairs):.2f}% "
               f"(double precision {100.0 * exact_pair_two / len(pairs):.2f}%), target 95%")
         failed |= min(pair_two, exact_pair_two) < 0.95 * len(pairs)
+        print_alternatives(geom, outcomes, pairs)
     return 1 if failed else 0
+
+
+def decides_two(exact, tau1, tau_noise, tau2):
+    residual = exact["residual"]
+    return (not exact["edge"] and residual > tau1 / 65536 * exact["energy"] and
+            residual > tau_noise * exact["noise_unit"] and
+            residual > tau2 / 4096 * exact["second"])
+
+
+def print_alternatives(geom, singles, pairs):
+    """Double-precision decisions of the same scenes at other noise multiples and
+    DMLE_TAU2 values"""
+    for multiple in (1.5, 2.0, 3.0):
+        tau_noise = tables.tau_noise(geom.length, 192, multiple)
+        for tau2 in (16384, 20480, 24576):
+            single_two = sum(decides_two(o.exact, 1311, tau_noise, tau2) for o in singles)
+            pair_two = sum(decides_two(o.exact, 1311, tau_noise, tau2) for o in pairs)
+            print(f"dmle-thresholds: {geom.name}, DMLE_TAU_NOISE {tau_noise} ({multiple} times "
+                  f"the noise residual), DMLE_TAU2 {tau2}: singles at 10 dB decide two in "
+                  f"{single_two} of {len(singles)}, pairs at 20 dB in "
+                  f"{100.0 * pair_two / len(pairs):.2f}%")
 
 
 def main():

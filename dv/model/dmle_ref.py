@@ -263,6 +263,7 @@ class Reference:
         two = int(rejected and residual > thresholds["tau2"] / 4096 * second)
         decision = (1, a, c) if two else (0, s, 0)
         return {"decision": decision, "single": s, "delta": delta, "edge": int(edge),
-                "rejected": int(rejected), "energy": energy,
+                "rejected": int(rejected), "energy": energy, "residual": residual,
+                "second": second, "noise_unit": self.noise_limit(noise, 1, ddm_exp),
                 "fraction": residual / energy if energy > 0 else 0.0,
                 "ratio": residual / second if second > 0 else np.inf}
