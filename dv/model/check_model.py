@@ -13,6 +13,7 @@ HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "scenes"))
 
 import mrs_dml_tables  # noqa: E402
+import mrs_dmle_tables  # noqa: E402
 import mrs_scene  # noqa: E402
 
 U32 = np.ctypeslib.ndpointer(np.uint32, flags="C")
@@ -969,10 +970,10 @@ def el_cross_terms(steering):
 def el_pair_table(steering):
     """Table 8 for the L elements of steering: beta word and gain word of entry 32 a + t"""
     cross = el_cross_terms(steering)
-    beta_i = np.clip(np.round(cross.real * 2**15), -32768, 32767).astype(np.int64)
-    beta_q = np.clip(np.round(cross.imag * 2**15), -32768, 32767).astype(np.int64)
+    beta_i = np.clip(np.floor(cross.real * 2**15 + 0.5), -32768, 32767).astype(np.int64)
+    beta_q = np.clip(np.floor(cross.imag * 2**15 + 0.5), -32768, 32767).astype(np.int64)
     with np.errstate(divide="ignore", invalid="ignore", over="ignore"):
-        gain = np.round(2**13 / (1 - np.abs(cross) ** 2))
+        gain = np.floor(2**13 / (1 - np.abs(cross) ** 2) + 0.5)
     gain = np.where((np.abs(cross) < 1) & (gain <= 2**18 - 1), gain, 0).astype(np.int64)
     table = np.zeros(2 * EL_STEER * EL_OFFSETS, np.uint32)
     table[0::2] = ((beta_i & 0xFFFF) | ((beta_q & 0xFFFF) << 16)).ravel()
@@ -1157,6 +1158,19 @@ def check_dmle(lib, rng, trials):
     column = Column(19)
     k_gain = mrs_dml_tables.cordic_gain()
     tables = {length: el_tables(column, length) for length in range(3, 9)}
+
+    print("elevation DML tables against the scene tables")
+    for name in ("uniform8", "column6"):
+        geom = mrs_dmle_tables.dmle_geometry(name)
+        padding = (0, 8 - geom.length)
+        shipped = Column(0, heights=np.pad(geom.heights, padding),
+                         phase=np.pad(geom.phase, padding))
+        want = mrs_dmle_tables.tables(geom)
+        used = (1 << geom.length) - 1
+        direction = el_direction_table(shipped.steering()) & used
+        check(np.array_equal(direction, np.array(want[7]) & used) and
+              np.array_equal(el_pair_table(shipped.steering(geom.length)), want[8]),
+              "%s: tables 7 and 8 equal on the %d populated elements" % (name, geom.length))
 
     print("elevation DML scalar product PSNR at L = 8")
     cfg = el_config(8)
