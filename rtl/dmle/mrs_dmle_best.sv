@@ -39,8 +39,8 @@ module mrs_dmle_best
     assign last   = cost_ctl[k].last;
     assign better = !own.valid || (cost[k] > own.cost);
 
-    // Keep the lane's best; pairs arrive in row and offset order, so an
-    // equal cost keeps the earlier pair
+    // Keep the lane's best. Pairs arrive in row and offset order, so an equal
+    // cost keeps the earlier pair.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         own.valid <= 1'b0;
@@ -59,7 +59,7 @@ module mrs_dmle_best
       end
     end
 
-    // Merge with the lanes before; an equal cost keeps the lower row
+    // Merge with the lanes before, keeping the lower row on an equal cost
     assign take_own = own.valid && (!chain[k].valid || (own.cost > chain[k].cost)
                    || ((own.cost == chain[k].cost) && (own.row < chain[k].row)));
 

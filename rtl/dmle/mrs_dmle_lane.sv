@@ -60,8 +60,8 @@ module mrs_dmle_lane
     end
   end
 
-  // Cross term times r_c; the low 9 bits of r_c multiply apart, to keep each
-  // add below 32 bits
+  // Cross term times r_c. The low 9 bits of r_c are multiplied apart, to keep
+  // every add below 32 bits.
   localparam int unsigned COL_LOW_W = 9;
 
   logic signed [VFULL_W-1:0] v_full_i;

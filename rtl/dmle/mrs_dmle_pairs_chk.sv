@@ -84,8 +84,8 @@ module mrs_dmle_pairs_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     rd_valid[0] && rd_valid[1] |-> rd_index[0][3] != rd_index[1][3]);
 
-  // One access per pair-table bank per cycle: bank k serves only lane k, and a
-  // table write never shares the cycle of a read
+  // One access per pair-table bank per cycle. Bank k serves only lane k, and a
+  // table write never shares the cycle of a read.
   a_table_one_access :
   assert property (@(posedge clk) disable iff (!rst_n) tab_wr |-> !tab_en[tab_wr_bank]);
 

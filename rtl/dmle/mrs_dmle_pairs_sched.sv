@@ -60,7 +60,7 @@ module mrs_dmle_pairs_sched
     end
   end
 
-  // Lane 0 control; rows 32 to 63 leave out offset 31
+  // Lane 0 control, without offset 31 in rows 32 to 63
   always_comb begin
     ctl.round    = tau_pair[EL_ROUND_W+EL_OFFSET_W-1:EL_OFFSET_W];
     ctl.offset   = tau_pair[EL_OFFSET_W-1:0];

@@ -35,7 +35,7 @@ module mrs_dmle_pairtab
     data_q  <= tbl.data;
   end
 
-  // Word index: entry 32 a + t, then the word of the entry
+  // Split the word index of entry 32 a + t into row, offset and word
   logic                                     wr_odd;
   logic           [         EL_STEER_W-1:0] wr_row;
   logic           [        EL_OFFSET_W-1:0] wr_offset;

@@ -17,7 +17,7 @@ module mrs_dmle_prodstore
 );
 
   // Bank by index bit 3. Two streams overlap only while the later one reads
-  // 24 products behind the earlier, so they always differ in that bit.
+  // 24 to 31 products behind the earlier, so they always differ in that bit.
   localparam int unsigned BANK_BIT = 3;
 
 
