@@ -222,6 +222,13 @@ detection (64 cycles) runs while the pairs of the current one are evaluated.
 The unit sustains one detection per 256 cycles, the rate of DML1, and a skipped
 detection takes no lane cycles.
 
+When the unit is idle, the result of a computed detection leaves it 394 cycles
+after the detection's last element, and that of a skipped detection 19 cycles
+after it. Up to four computed detections can be between the start of their
+sweep and the output, and up to eight detections can hold a place in the
+result order. A stalled output stops the element link only when these places
+are taken, and no result is lost or reordered.
+
 Accuracy
 ~~~~~~~~
 
