@@ -22,7 +22,7 @@ module mrs_dmle
   localparam int unsigned DECIDE_LAT = 4;
   localparam int unsigned SHIFT_W = 4;
 
-  // Frame context, registered from the slot taken at the stage start
+  // Register the frame context of the slot taken at the stage start
   typedef struct packed {
     logic                dmle;
     logic [EL_LEN_W-1:0] len;
@@ -57,7 +57,7 @@ module mrs_dmle
     .field     (frame)
   );
 
-  // Subarray intake
+  // Take in the subarray
   logic                                 row_ready;
   logic                                 row_taken;
   logic        [ EL_LEN-1:0][CAL_W-1:0] raw_i;
@@ -184,7 +184,7 @@ module mrs_dmle
     end
   end
 
-  // Vector index and half follow the data. A product leaves the tree 21
+  // Carry the vector index and half along with the data. A product leaves the tree 21
   // cycles after its address: the quadrant bank read and its register, the
   // quadrant step, 14 micro-rotations, three tree levels and the rounding.
   logic                  addr_valid;
@@ -222,7 +222,7 @@ module mrs_dmle
     end
   end
 
-  // Direction banks of table 7
+  // Read the direction banks of table 7
   logic [DIR_COPIES-1:0][        1:0][EL_LEN-1:0] quad_bits;
   logic [DIR_COPIES-1:0][N_MICRO-1:0][EL_LEN-1:0] dir_bits;
 
@@ -241,7 +241,7 @@ module mrs_dmle
     .dir_bits (dir_bits)
   );
 
-  // Rotators
+  // Rotate every element
   logic [EL_LEN-1:0][CORDIC_W-1:0] rot_i;
   logic [EL_LEN-1:0][CORDIC_W-1:0] rot_q;
 
@@ -268,7 +268,7 @@ module mrs_dmle
     );
   end
 
-  // Scalar product, written to the pair engine's store
+  // Sum the scalar product and write it to the pair engine's store
   mrs_dml_prod_t                  product;
   logic                           wr_valid;
   logic                           wr_half;
@@ -314,7 +314,7 @@ module mrs_dmle
     .count    (hand_count)
   );
 
-  // Pair engine
+  // Evaluate the pairs
   logic                  best_valid;
   logic [    COST_W-1:0] best_cost;
   logic [EL_STEER_W-1:0] best_low;
@@ -339,7 +339,7 @@ module mrs_dmle
     .free_half (free_half)
   );
 
-  // Power and running maximum
+  // Track the power and its running maximum
   logic [   DML_P_W-1:0] power;
   logic                  peak_valid;
   logic [EL_STEER_W-1:0] peak_index;
@@ -368,7 +368,7 @@ module mrs_dmle
     .pc       (peak_pc)
   );
 
-  // Detection context from sweep start to refinement
+  // Keep the detection context from sweep start to refinement
   typedef struct packed {
     logic [DML_P_W-1:0] energy;
     logic [DML_P_W-1:0] limit1;
@@ -400,7 +400,7 @@ module mrs_dmle
     .count    (ctx_count)
   );
 
-  // Refinement and residual test
+  // Refine the peak and test the residual
   logic                         rejected;
   logic        [EL_STEER_W-1:0] best_index;
   logic signed [    FRAC_W-1:0] best_frac;
@@ -429,7 +429,7 @@ module mrs_dmle
     .residual   (residual)
   );
 
-  // Single-target fit until the best pair of its detection arrives
+  // Hold the single-target fit until the best pair of its detection arrives
   typedef struct packed {
     logic [EL_STEER_W-1:0]    index;
     logic signed [FRAC_W-1:0] frac;
@@ -473,7 +473,7 @@ module mrs_dmle
     .count    (one_count)
   );
 
-  // Best pairs, never stalled; the credits leave room for each
+  // Queue the best pairs, which never stall and always find room under the credits
   typedef struct packed {
     logic [COST_W-1:0]     cost;
     logic [EL_STEER_W-1:0] low;
@@ -552,7 +552,7 @@ module mrs_dmle
     end
   end
 
-  // Result of a computed detection
+  // Form the result of a computed detection
   single_t       fit;
   logic          two;
   mrs_dmle_res_t computed_res;
@@ -594,7 +594,7 @@ module mrs_dmle
     .count    (computed_count)
   );
 
-  // Results in detection order; a skipped detection waits for those before it
+  // Release results in detection order. A skipped detection waits for those before it.
   logic       order_valid;
   logic       order_computed;
   logic [3:0] order_count;
@@ -619,11 +619,11 @@ module mrs_dmle
   assign res_pop      = res.valid && res.ready;
   assign computed_pop = res_pop && order_computed;
 
-  // Queue levels and readies are bounded by the credits; the checker watches them
+  // Sink queue levels and readies, which the credits bound and the checker watches
   logic unused_levels;
 
-  assign unused_levels = &{1'b0, frame_slot, ctx_in_ready, ctx_valid, ctx_count, one_in_ready, one_count,
-                           pair_in_ready, pair_count, computed_in_ready, computed_count,
+  assign unused_levels = &{1'b0, frame_slot, ctx_in_ready, ctx_valid, ctx_count, one_in_ready,
+                           one_count, pair_in_ready, pair_count, computed_in_ready, computed_count,
                            order_count, hand_in_ready, hand_count,
                            decision.index_a[STEER_W-1:EL_STEER_W],
                            decision.index_b[STEER_W-1:EL_STEER_W]};

@@ -65,7 +65,7 @@ module mrs_dmle_chk
     was_live <= rst_n;
   end
 
-  // Handshake between the sweep and the pair engine
+  // Check the handshake between the sweep and the pair engine
   mrs_hs_chk #(
     .W(1)
   ) u_det_hs_chk (
@@ -137,7 +137,8 @@ module mrs_dmle_chk
     res_pop && res_data.count == 2'd1 |-> res_data.index2 == '0);
   a_edge_index :
   assert property (@(posedge clk) disable iff (!rst_n)
-    res_pop && res_data.edge_hit |-> res_data.index inside {EL_STEER_W'(0), EL_STEER_W'(N_EL_STEER - 1)} && res_data.frac == '0);
+    res_pop && res_data.edge_hit |->
+      res_data.index inside {EL_STEER_W'(0), EL_STEER_W'(N_EL_STEER - 1)} && res_data.frac == '0);
 
   // A detection leaves the intake once, with room for its result
   a_take_or_skip :
@@ -255,7 +256,7 @@ module mrs_dmle_chk
     tbl_wr && (tbl_id inside {TBL_EL_DIRECTION, TBL_EL_PAIR}) |->
       !open_q && (det_in == res_out) && !row_ready && (busy == '0));
 
-  // Fields that no check reads
+  // Sink fields that no check reads
   logic unused_fields;
 
   assign unused_fields = ^{elem_data.value, elem_data.index, elem_data.noise, elem_data.ddm_exp};

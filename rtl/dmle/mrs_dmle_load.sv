@@ -287,7 +287,7 @@ module mrs_dmle_load
     energy <= DML_P_W'(ky >> KSQ_SHIFT) + (kp2_q << TOP_SHIFT);
   end
 
-  // Energy term of the residual test
+  // Form the energy term of the residual test
   logic signed [HALF_P_W-1:0] t1_hi;
   logic signed [HALF_P_W-1:0] t1_lo;
 
@@ -381,7 +381,7 @@ module mrs_dmle_load
     end
   end
 
-  // High bits that the bounded values leave clear
+  // Sink high bits that the bounded values leave clear
   logic unused_high;
 
   assign unused_high = ^{kp0[CHUNK_P_W-1:DML_P_W], kp1[CHUNK_P_W-1:DML_P_W],
