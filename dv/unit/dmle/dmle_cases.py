@@ -534,6 +534,18 @@ def group_skipped(b):
         b.scene("feature on, single", [(b.rng.uniform(grid[1], grid[62]), level)],
                 level * level / 100)
 
+    # Runs of skipped detections behind computed ones
+    computed("computed before a run of read errors")
+    for n in range(16):
+        b.random_detection(f"read error {n} of a run of 16", errors=(71,))
+    computed("computed after a run of read errors")
+    for n in range(8):
+        computed(f"alternating, computed {n}")
+        b.random_detection(f"alternating, read error {n}", errors=(int(b.rng.integers(0, 72)),))
+    b.frame(enable=0, length=8)
+    for n in range(20):
+        computed(f"feature off, long frame, detection {n}")
+
 
 def group_rate(b):
     announce(b, "rate")
