@@ -242,6 +242,10 @@ module tb_dmle;
     read_words(name, words);
     foreach (words[n]) begin
       @(negedge clk);
+      if ($urandom_range(0, 1)) begin
+        tbl.wr <= 1'b0;
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+      end
       tbl.wr    <= 1'b1;
       tbl.id    <= id;
       tbl.set   <= 1'b0;
