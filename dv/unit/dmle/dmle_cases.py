@@ -563,6 +563,56 @@ def group_rate(b):
                     level * level / 100)
 
 
+def group_random(b):
+    """Random frames: L, thresholds, levels, noise, DDM exponents and read errors"""
+    announce(b, "random")
+    grid = tables.grid()
+    thresholds = (0, 1, 0xFFFF)
+    for _ in range(b.cases["random_frames"]):
+        length = int(b.rng.integers(tables.LEN_MIN, N_ELEM + 1))
+        pick = [int(b.rng.choice(thresholds)) if b.rng.random() < 0.3 else None
+                for _ in range(3)]
+        b.frame(length=length, tau1=pick[0], tau_noise=pick[1], tau2=pick[2])
+        geom = b.geom(length)
+        for _ in range(b.cases["random_detections"]):
+            level = amplitude(b.rng, 1, 19)
+            snr = 10.0 ** b.rng.uniform(0, 4)
+            ddm_exp = int(b.rng.integers(-16, 6)) if b.rng.random() < 0.3 else 0
+            channels = 16 if ddm_exp else 192
+            errors = (int(b.rng.integers(0, ELEMS)),) if b.rng.random() < 0.1 else ()
+            u = b.rng.uniform(grid[0] - 0.05, grid[63] + 0.05)
+            if b.rng.random() < 0.5:
+                b.scene(f"L {length}, single at u {u:.4f}", [(u, level * phase(b.rng))],
+                        level * level / snr, ddm_exp=ddm_exp, channels=channels, errors=errors)
+            else:
+                sep = b.rng.uniform(0.3, 3.0) * tables.beamwidth(geom)
+                ratio = 10.0 ** b.rng.uniform(-1, 0)
+                b.scene(f"L {length}, pair at u {u:.4f} and {u + sep:.4f}",
+                        [(u, level * phase(b.rng)), (u + sep, ratio * level * phase(b.rng))],
+                        level * level / snr, ddm_exp=ddm_exp, channels=channels, errors=errors)
+
+
+def group_column(b):
+    """The shipped 6-element column with a gap, and its own tables"""
+    announce(b, "column")
+    geom = tables.dmle_geometry("column6")
+    grid = tables.grid()
+    b.frame(length=geom.length, tau_noise=tables.tau_noise(geom.length, multiple=3.0),
+            direction=tables.direction_words(geom), pair=tables.pair_words(geom))
+    for _ in range(12):
+        level = amplitude(b.rng, 8, 18)
+        u = b.rng.uniform(grid[1], grid[62])
+        x = tables.elements(geom, [(u, level * phase(b.rng))], level * level / 100, b.rng)
+        part_i, part_q = tables.quantize(x)
+        b.detection(f"single at u {u:.4f}", part_i, part_q, b.noise_word(level * level / 100))
+        sep = tables.beamwidth(geom)
+        x = tables.elements(geom, [(u, level), (u + sep, level * phase(b.rng))],
+                            level * level / 1000, b.rng)
+        part_i, part_q = tables.quantize(x)
+        b.detection(f"pair at u {u:.4f}, one beamwidth", part_i, part_q,
+                    b.noise_word(level * level / 1000))
+
+
 GROUPS = {
     "start": group_start,
     "single": group_single,
@@ -574,6 +624,8 @@ GROUPS = {
     "gain": group_gain,
     "scale": group_scale,
     "ddm": group_ddm,
+    "column": group_column,
+    "random": group_random,
 }
 
 
