@@ -10,10 +10,10 @@ DMLE_SRC   := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/dml/dml.f rtl/dmle/dml
               $(DMLE_DIR)/tb_dmle.sv
 DMLE_GEN   := $(DMLE_DIR)/dmle_cases.py dv/scenes/mrs_dmle_tables.py $(DMLE_CASES)
 
-# Output stalls, gaps in the element stream and a reset about 55 detections in,
-# then full rate with a reset in the random frames
-DMLE_ARGS_STALL := +elem_gap=10 +res_stall=30 +reset_after=4000
+# Full rate with a reset in the random frames, then output stalls, gaps in the
+# element stream and a reset about 55 detections in
 DMLE_ARGS_FULL  := +elem_gap=0 +res_stall=0 +reset_after=30000
+DMLE_ARGS_STALL := +elem_gap=10 +res_stall=30 +reset_after=4000
 
 UNIT_TESTS += test-dmle
 
@@ -34,9 +34,11 @@ $(DMLE_BUILD)/unit/exp.txt: $(DMLE_GEN) $(DMLE_LIB)
 	$(PYTHON) $(DMLE_DIR)/dmle_cases.py --model $(DMLE_LIB) --cases $(DMLE_CASES) \
 	  --out $(DMLE_BUILD)/unit
 
+# Both runs write the same coverage file, so the run with stalls goes last and
+# its coverage is the one kept
 test-dmle: $(DMLE_SIM) $(DMLE_BUILD)/unit/exp.txt
-	@echo "== test-dmle: bit-exact run with stalls and a reset"
-	$(DMLE_SIM) $(VL_RUN) +dir=$(DMLE_BUILD)/unit $(DMLE_ARGS_STALL)
 	@echo "== test-dmle: bit-exact run at full rate with a late reset"
 	$(DMLE_SIM) $(VL_RUN) +dir=$(DMLE_BUILD)/unit $(DMLE_ARGS_FULL)
+	@echo "== test-dmle: bit-exact run with stalls and a reset"
+	$(DMLE_SIM) $(VL_RUN) +dir=$(DMLE_BUILD)/unit $(DMLE_ARGS_STALL)
 	@echo "== test-dmle: passed"
