@@ -3,7 +3,8 @@
 DMLE_MODEL := $(TOP_BUILD)/libmrs_model.so
 DMLE_PY    := OPENBLAS_NUM_THREADS=1 $(PYTHON)
 
-UNIT_TESTS += dmle-model-check
+# Runs in CI with the other model checks, outside the coverage builds
+TOP_TESTS += dmle-model-check
 
 .PHONY: dmle-tables dmle-model-check dmle-psnr dmle-single dmle-pair dmle-single-bfp \
         dmle-pair-bfp dmle-single-ddm dmle-pair-ddm dmle-thresholds dmle-figures

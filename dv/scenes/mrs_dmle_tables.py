@@ -58,8 +58,11 @@ def ctrl_word(length, enable=True):
     return int(enable) | (length << 8)
 
 
-def tau_noise(length, channels=192, multiple=1.5, calibration_gain=1.0):
-    """DMLE_TAU_NOISE for a multiple of the expected single-target noise residual"""
+def tau_noise(length, channels=192, multiple=None, calibration_gain=1.0):
+    """DMLE_TAU_NOISE for a multiple of the expected single-target noise residual,
+    by default 1.5 for 7 or 8 elements and 3 for shorter columns"""
+    if multiple is None:
+        multiple = 1.5 if length > 6 else 3.0
     value = (4096 * multiple * length * (length - 1) * cordic_gain() ** 2 * 16 *
              calibration_gain ** 2 / (256 * channels))
     return int(np.floor(value + 0.5))
