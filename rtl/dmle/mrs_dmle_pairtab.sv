@@ -61,21 +61,30 @@ module mrs_dmle_pairtab
     end
   end
 
-  for (genvar k = 0; k < EL_LANES; k++) begin : g_bank
-    logic wr_bank;
+  // Banks of one macro word per entry, the upper bits written as zero
+  logic [EL_ENTRY_W-1:0] wr_word;
 
-    assign wr_bank = wr_q && wr_odd && (wr_lane == EL_LANE_W'(k));
+  assign wr_word = EL_ENTRY_W'(wr_entry);
+
+  for (genvar k = 0; k < EL_LANES; k++) begin : g_bank
+    logic                  wr_bank;
+    logic [EL_ENTRY_W-1:0] rd_word;
+    logic                  unused_pad;
+
+    assign wr_bank    = wr_q && wr_odd && (wr_lane == EL_LANE_W'(k));
+    assign rd_data[k] = rd_word[$bits(mrs_dmle_pair_t)-1:0];
+    assign unused_pad = &{1'b0, rd_word[EL_ENTRY_W-1:$bits(mrs_dmle_pair_t)]};
 
     mrs_ram_1p #(
       .DEPTH(EL_PAIR_BANK_DEPTH),
-      .WIDTH($bits(mrs_dmle_pair_t))
+      .WIDTH(EL_ENTRY_W)
     ) u_ram (
       .clk  (clk),
       .en   (wr_bank || rd_en[k]),
       .we   (wr_bank),
       .addr (wr_bank ? wr_addr : rd_addr[k]),
-      .wdata(wr_entry),
-      .rdata(rd_data[k])
+      .wdata(wr_word),
+      .rdata(rd_word)
     );
   end
 
