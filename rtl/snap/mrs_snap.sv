@@ -37,6 +37,7 @@ module mrs_snap
         mrs_rd_if.client     snap_rd,
         mrs_hs_if.source     bf_elem,
         mrs_hs_if.source     dml_elem,
+        mrs_hs_if.source     el_elem,
         mrs_hs_if.source     meta,
         mrs_evt_if.snap      evt
 );
@@ -172,10 +173,13 @@ module mrs_snap
   // Output buffers
   logic                            bf_in_ready;
   logic                            dml_in_ready;
+  logic                            el_in_ready;
   logic          [ ELEM_CNT_W-1:0] bf_count;
   logic          [ ELEM_CNT_W-1:0] dml_count;
+  logic          [ ELEM_CNT_W-1:0] el_count;
   logic          [ ELEM_CNT_W-1:0] bf_used;
   logic          [ ELEM_CNT_W-1:0] dml_used;
+  logic          [ ELEM_CNT_W-1:0] el_used;
   logic          [ PIPE_CNT_W-1:0] pipe_q;
   logic                            push;
   logic                            meta_push;
@@ -380,7 +384,8 @@ module mrs_snap
   // Issue one element per cycle from the oldest landed slot
   assign head_landed = slot_landed_q[read_ptr_q];
   assign credit_ok   = (bf_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH))
-                    && (dml_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH));
+                    && (dml_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH))
+                    && (el_used < ELEM_CNT_W'(ELEM_FIFO_DEPTH));
   assign meta_ok = (elem_q != '0) || meta_in_ready;
   assign issue = (ddm_q ? ddm_head_ready : head_landed) && credit_ok && meta_ok;
   assign elem_last = (elem_q == ELEM_W'(ELEMS - 1));
@@ -597,6 +602,21 @@ module mrs_snap
     .count    (dml_count)
   );
 
+  mrs_fifo #(
+    .WIDTH($bits(mrs_elem_t)),
+    .DEPTH(ELEM_FIFO_DEPTH)
+  ) u_el_fifo (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (push),
+    .in_ready (el_in_ready),
+    .in_data  (elem_out),
+    .out_valid(el_elem.valid),
+    .out_ready(el_elem.ready),
+    .out_data (el_elem.data),
+    .count    (el_count)
+  );
+
   // Count buffer entries reserved by elements in the pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -608,6 +628,7 @@ module mrs_snap
 
   assign bf_used  = bf_count + ELEM_CNT_W'(pipe_q);
   assign dml_used = dml_count + ELEM_CNT_W'(pipe_q);
+  assign el_used  = el_count + ELEM_CNT_W'(pipe_q);
 
   // Hold the end marker until every element has been taken
   always_ff @(posedge clk) begin
@@ -628,7 +649,7 @@ module mrs_snap
   end
 
   assign end_push = end_pending_q && !req_valid_q && (in_flight_q == '0)
-                 && (bf_used == '0) && (dml_used == '0) && meta_in_ready;
+                 && (bf_used == '0) && (dml_used == '0) && (el_used == '0) && meta_in_ready;
 
   // Send one meta entry per detection as its readout starts
   always_comb begin
@@ -672,7 +693,7 @@ module mrs_snap
 
   // The element buffers cannot overflow because of the credit, the meta buffer
   // is checked through its ready, and the decoder is never stalled
-  assign unused_fifo_state = ^{bf_in_ready, dml_in_ready, meta_count, dec_in_ready};
+  assign unused_fifo_state = ^{bf_in_ready, dml_in_ready, el_in_ready, meta_count, dec_in_ready};
 
   // Write the channel map and calibration tables
   assign map_we = tbl.wr && (tbl.id == TBL_CHANNEL_MAP) && (tbl.index < TBL_INDEX_W'(ELEMS));

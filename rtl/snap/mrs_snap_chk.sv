@@ -32,8 +32,10 @@ module mrs_snap_chk
   input logic                       push,
   input logic                       bf_in_ready,
   input logic                       dml_in_ready,
+  input logic                       el_in_ready,
   input logic      [ELEM_CNT_W-1:0] bf_used,
   input logic      [ELEM_CNT_W-1:0] dml_used,
+  input logic      [ELEM_CNT_W-1:0] el_used,
   input logic                       meta_push,
   input logic                       meta_in_ready,
   input logic                       end_push,
@@ -167,22 +169,24 @@ module mrs_snap_chk
 
   // Element and meta buffers never overflow
   a_elem_room :
-  assert property (@(posedge clk) disable iff (!rst_n) push |-> bf_in_ready && dml_in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    push |-> bf_in_ready && dml_in_ready && el_in_ready);
   a_elem_credit :
   assert property (@(posedge clk) disable iff (!rst_n)
-    bf_used <= ELEM_CNT_W'(ELEM_FIFO_DEPTH) && dml_used <= ELEM_CNT_W'(ELEM_FIFO_DEPTH));
+    bf_used <= ELEM_CNT_W'(ELEM_FIFO_DEPTH) && dml_used <= ELEM_CNT_W'(ELEM_FIFO_DEPTH)
+    && el_used <= ELEM_CNT_W'(ELEM_FIFO_DEPTH));
   a_meta_room :
   assert property (@(posedge clk) disable iff (!rst_n) meta_push |-> meta_in_ready);
 
   // The end marker follows every element of the list
   a_end_last :
   assert property (@(posedge clk) disable iff (!rst_n)
-    end_push |-> in_flight == '0 && bf_used == '0 && dml_used == '0);
+    end_push |-> in_flight == '0 && bf_used == '0 && dml_used == '0 && el_used == '0);
 
   // A new angle stage finds the unit empty
   a_idle_at_start :
   assert property (@(posedge clk) disable iff (!rst_n)
     angle_start |-> in_flight == '0 && !end_pending && !req_valid && bf_used == '0
-                    && dml_used == '0);
+                    && dml_used == '0 && el_used == '0);
 
 endmodule

@@ -60,6 +60,7 @@ module snap_formal
   mrs_hs_if #(.W($bits(mrs_det_msg_t))) det (.clk(clk), .rst_n(rst_n));
   mrs_hs_if #(.W($bits(mrs_elem_t))) bf_elem (.clk(clk), .rst_n(rst_n));
   mrs_hs_if #(.W($bits(mrs_elem_t))) dml_elem (.clk(clk), .rst_n(rst_n));
+  mrs_hs_if #(.W($bits(mrs_elem_t))) el_elem (.clk(clk), .rst_n(rst_n));
   mrs_hs_if #(.W($bits(mrs_meta_t))) meta (.clk(clk), .rst_n(rst_n));
 
   mrs_snap u_snap (
@@ -72,6 +73,7 @@ module snap_formal
     .snap_rd    (snap_rd),
     .bf_elem    (bf_elem),
     .dml_elem   (dml_elem),
+    .el_elem    (el_elem),
     .meta       (meta),
     .evt        (evt)
   );
@@ -92,6 +94,7 @@ module snap_formal
 
   assign bf_elem.ready  = bf_ready;
   assign dml_elem.ready = dml_ready;
+  assign el_elem.ready  = 1'b1;
   assign meta.ready     = meta_ready;
 
   //--------------------------------------------------------------------------

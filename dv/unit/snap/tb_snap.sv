@@ -112,6 +112,12 @@ module tb_snap;
     .rst_n(rst_n)
   );
   mrs_hs_if #(
+    .W(ELEM_BITS)
+  ) el_elem (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
     .W($bits(mrs_meta_t))
   ) meta (
     .clk  (clk),
@@ -128,6 +134,7 @@ module tb_snap;
     .snap_rd    (snap_rd),
     .bf_elem    (bf_elem),
     .dml_elem   (dml_elem),
+    .el_elem    (el_elem),
     .meta       (meta),
     .evt        (evt)
   );
@@ -572,6 +579,7 @@ module tb_snap;
 
   assign bf_elem.ready  = bf_ready;
   assign dml_elem.ready = dml_ready;
+  assign el_elem.ready  = 1'b1;
   assign meta.ready     = meta_ready;
 
   always @(posedge clk) begin
