@@ -11,12 +11,13 @@ module mrs_pcw
         mrs_hs_if.sink    bf_res,
         mrs_hs_if.sink    dml1_res,
         mrs_hs_if.sink    dml2_res,
+        mrs_hs_if.sink    dmle_res,
         mrs_wr_if.client  ring_wr,
         mrs_evt_if.pcw    evt
 );
 
   // Entries carry data in their low bits, the rest is written as zero
-  localparam int unsigned ENTRY_W = 189;
+  localparam int unsigned ENTRY_W = 222;
   localparam int unsigned FIFO_W = ENTRY_W + 1;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
@@ -35,6 +36,7 @@ module mrs_pcw
   logic          [     SEQ_W-1:0] seq_q;
   logic          [     SEQ_W-1:0] requests_q;
   logic          [          15:0] read_errors_q;
+  logic          [     SEQ_W-1:0] el_pairs_q;
   logic          [          15:0] failed_q;
   logic                           capped_q;
   logic                           format_error_q;
@@ -47,6 +49,7 @@ module mrs_pcw
   mrs_bf_res_t                    bf_in;
   mrs_dml1_res_t                  dml1_in;
   mrs_dml2_res_t                  dml2_in;
+  mrs_dmle_res_t                  dmle_in;
   mrs_fstat_t                     fstat;
 
   logic                           results_valid;
@@ -77,10 +80,12 @@ module mrs_pcw
   assign bf_in = mrs_bf_res_t'(bf_res.data);
   assign dml1_in = mrs_dml1_res_t'(dml1_res.data);
   assign dml2_in = mrs_dml2_res_t'(dml2_res.data);
+  assign dmle_in = mrs_dmle_res_t'(dmle_res.data);
   assign fstat = cfg.fstat[slot_q];
 
   // Join the results of one detection. DML2 answers only the requests, in order.
-  assign results_valid = bf_res.valid && dml1_res.valid && (!dml1_in.requested || dml2_res.valid);
+  assign results_valid = bf_res.valid && dml1_res.valid && dmle_res.valid &&
+                         (!dml1_in.requested || dml2_res.valid);
   assign take_record   = (state_q == PCW_RECORDS) && meta.valid && !meta_in.is_end &&
                          results_valid && fifo_in_ready;
   assign take_end = (state_q == PCW_RECORDS) && meta.valid && meta_in.is_end;
@@ -90,6 +95,7 @@ module mrs_pcw
   assign bf_res.ready = take_record;
   assign dml1_res.ready = take_record;
   assign dml2_res.ready = take_record && dml1_in.requested;
+  assign dmle_res.ready = take_record;
 
   // Compose the record
   assign two = dml1_in.requested && dml2_in.two && !meta_in.read_error;
@@ -120,9 +126,14 @@ module mrs_pcw
 
     // Angles of a snapshot that was read
     if (!meta_in.read_error) begin
-      record.el_beam  = bf_in.el_beam;
-      record.el_frac  = bf_in.el_frac;
-      record.beam_snr = bf_in.beam_snr;
+      record.el_beam     = bf_in.el_beam;
+      record.el_frac     = bf_in.el_frac;
+      record.beam_snr    = bf_in.beam_snr;
+      record.el_count    = dmle_in.count;
+      record.el_edge     = dmle_in.edge_hit;
+      record.el_index    = dmle_in.index;
+      record.el_dml_frac = dmle_in.frac;
+      record.el_index2   = dmle_in.index2;
       if (two) begin
         record.az_index  = dml2_in.index_a;
         record.az_index2 = dml2_in.index_b;
@@ -156,9 +167,11 @@ module mrs_pcw
     summary.flags[SF_READ_ERROR]       = (read_errors_q != '0);
     summary.format_error               = fstat.format_error || format_error_q;
     summary.ddm                        = cfg.ctx[slot_q].ddm;
+    summary.dmle                       = cfg.ctx[slot_q].dmle;
     summary.range_overflow_count       = fstat.range_overflow_count;
     summary.doppler_overflow_count     = fstat.doppler_overflow_count;
     summary.read_errors                = read_errors_q;
+    summary.el_pairs                   = el_pairs_q;
   end
 
   // Frame control
@@ -201,6 +214,7 @@ module mrs_pcw
       seq_q          <= '0;
       requests_q     <= '0;
       read_errors_q  <= '0;
+      el_pairs_q     <= '0;
       failed_q       <= '0;
       capped_q       <= 1'b0;
       format_error_q <= 1'b0;
@@ -214,6 +228,7 @@ module mrs_pcw
         seq_q          <= '0;
         requests_q     <= '0;
         read_errors_q  <= '0;
+        el_pairs_q     <= '0;
         failed_q       <= '0;
         capped_q       <= 1'b0;
         format_error_q <= 1'b0;
@@ -224,6 +239,7 @@ module mrs_pcw
           seq_q          <= seq_q + 1'b1;
           requests_q     <= requests_q + SEQ_W'(dml1_in.requested);
           read_errors_q  <= read_errors_q + 16'(meta_in.read_error);
+          el_pairs_q     <= el_pairs_q + SEQ_W'(record.el_count == 2'd2);
           capped_q       <= capped_q || dml1_in.capped;
           format_error_q <= format_error_q || meta_in.format_error;
         end

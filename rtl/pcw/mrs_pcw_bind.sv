@@ -30,6 +30,7 @@ bind mrs_pcw mrs_pcw_chk u_pcw_chk (
   .bf_ready         (bf_res.ready),
   .dml1_ready       (dml1_res.ready),
   .dml2_ready       (dml2_res.ready),
+  .dmle_ready       (dmle_res.ready),
   .meta_valid       (meta.valid),
   .meta_end         (meta_in.is_end),
   .meta_read_error  (meta_in.read_error),
@@ -37,5 +38,7 @@ bind mrs_pcw mrs_pcw_chk u_pcw_chk (
   .meta_doppler     (meta_in.det.doppler),
   .meta_ddm         (meta_in.ddm),
   .frame_ddm        (cfg.ctx[slot_q].ddm),
-  .frame_n_tx       (cfg.ctx[slot_q].n_tx)
+  .frame_n_tx       (cfg.ctx[slot_q].n_tx),
+  .frame_dmle       (cfg.ctx[slot_q].dmle),
+  .dmle_result      (dmle_in)
 );

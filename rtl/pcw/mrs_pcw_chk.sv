@@ -3,24 +3,27 @@
 module mrs_pcw_chk
   import mrs_pkg::*;
 (
-  input logic                         clk,
-  input logic                         rst_n,
-  input logic                         idle,
-  input logic                         records,
-  input logic                         start,
-  input logic                         done,
-  input logic                         meta_ready,
-  input logic                         bf_ready,
-  input logic                         dml1_ready,
-  input logic                         dml2_ready,
-  input logic                         meta_valid,
-  input logic                         meta_end,
-  input logic                         meta_read_error,
-  input logic                         meta_format_error,
-  input logic         [DOPPLER_W-1:0] meta_doppler,
-  input mrs_ddm_res_t                 meta_ddm,
-  input logic                         frame_ddm,
-  input logic         [          3:0] frame_n_tx
+  input logic                          clk,
+  input logic                          rst_n,
+  input logic                          idle,
+  input logic                          records,
+  input logic                          start,
+  input logic                          done,
+  input logic                          meta_ready,
+  input logic                          bf_ready,
+  input logic                          dml1_ready,
+  input logic                          dml2_ready,
+  input logic                          dmle_ready,
+  input logic                          meta_valid,
+  input logic                          meta_end,
+  input logic                          meta_read_error,
+  input logic                          meta_format_error,
+  input logic          [DOPPLER_W-1:0] meta_doppler,
+  input mrs_ddm_res_t                  meta_ddm,
+  input logic                          frame_ddm,
+  input logic          [          3:0] frame_n_tx,
+  input logic                          frame_dmle,
+  input mrs_dmle_res_t                 dmle_result
 );
 
   localparam logic signed [DDM_EXP_W-1:0] EXP_MAX = 6;
@@ -43,7 +46,10 @@ module mrs_pcw_chk
   a_take_in_frame :
   assert property (@(posedge clk) disable iff (!rst_n) meta_ready |-> records);
   a_take_together :
-  assert property (@(posedge clk) disable iff (!rst_n) bf_ready |-> meta_ready && dml1_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    bf_ready |-> meta_ready && dml1_ready && dmle_ready);
+  a_dmle_together :
+  assert property (@(posedge clk) disable iff (!rst_n) dmle_ready |-> bf_ready);
   a_dml2_with_dml1 :
   assert property (@(posedge clk) disable iff (!rst_n) dml2_ready |-> dml1_ready);
 
@@ -76,5 +82,14 @@ module mrs_pcw_chk
                                                   (meta_ddm.rotation == '0) &&
                                                   (meta_ddm.exp == '0) &&
                                                   (meta_ddm.doppler_full == folded));
+
+  // A detection that elevation DML skips has a zero result, and a computed one
+  // has one or two targets
+  a_dmle_skipped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmle_ready && (!frame_dmle || meta_read_error) |-> dmle_result == '0);
+  a_dmle_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dmle_ready && frame_dmle && !meta_read_error |-> dmle_result.count inside {2'd1, 2'd2});
 
 endmodule

@@ -39,6 +39,12 @@ module tb_pcw;
     .clk  (clk),
     .rst_n(rst_n)
   );
+  mrs_hs_if #(
+    .W($bits(mrs_dmle_res_t))
+  ) dmle_res (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
 
   mrs_pcw u_dut (
     .clk        (clk),
@@ -49,6 +55,7 @@ module tb_pcw;
     .bf_res     (bf_res),
     .dml1_res   (dml1_res),
     .dml2_res   (dml2_res),
+    .dmle_res   (dmle_res),
     .ring_wr    (ring_wr),
     .evt        (evt)
   );
@@ -289,6 +296,7 @@ module tb_pcw;
   mrs_bf_res_t   bf_q         [$];
   mrs_dml1_res_t dml1_q       [$];
   mrs_dml2_res_t dml2_q       [$];
+  mrs_dmle_res_t dmle_q       [$];
   int            gap_pct = 50;
 
   // Set by the reset step, so that the sources offer their heads in reset and
@@ -337,6 +345,7 @@ module tb_pcw;
         r2.index_b = d.index_b;
         dml2_q.push_back(r2);
       end
+      dmle_q.push_back('0);
     end
   endtask
 
@@ -389,6 +398,7 @@ module tb_pcw;
   `TB_SOURCE(bf_res, bf_q, 2)
   `TB_SOURCE(dml1_res, dml1_q, 3)
   `TB_SOURCE(dml2_res, dml2_q, 4)
+  `TB_SOURCE(dmle_res, dmle_q, 9)
 
   // ---------------------------------------------------------------------------
   // Memory engine with random acceptance, in-order responses and errors
@@ -633,7 +643,8 @@ module tb_pcw;
         // From the second cycle in reset the writer takes and issues nothing
         reset_cycles++;
         if (reset_cycles >= 2) begin
-          if (meta.ready || bf_res.ready || dml1_res.ready || dml2_res.ready) begin
+          if (meta.ready || bf_res.ready || dml1_res.ready || dml2_res.ready ||
+              dmle_res.ready) begin
             fail("result taken in reset");
           end
           if (ring_wr.req_valid || ring_wr.data_valid) fail("ring write issued in reset");
@@ -858,10 +869,12 @@ module tb_pcw;
     bf_q.delete();
     dml1_q.delete();
     dml2_q.delete();
+    dmle_q.delete();
     meta.valid = 1'b0;
     bf_res.valid = 1'b0;
     dml1_res.valid = 1'b0;
     dml2_res.valid = 1'b0;
+    dmle_res.valid = 1'b0;
   endtask
 
   // Forget the entries that the writer owed when the reset came
