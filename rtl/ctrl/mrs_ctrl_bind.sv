@@ -38,6 +38,9 @@ bind mrs_ctrl mrs_ctrl_regs_chk u_regs_chk (
   .pslverr   (apb.pslverr),
   .prdata    (apb.prdata),
   .tbl_wr    (tbl.wr),
+  .tbl_id    (tbl.id),
+  .angle_hold(angle_hold),
+  .angle_busy(angle_busy),
   .irq       (irq),
   .irq_status(irq_status),
   .irq_enable(u_regs.irq_enable_q)

@@ -84,6 +84,10 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_MIMO_MODE = reg_word('h164);
   localparam mrs_reg_addr_t REG_N_DDM = reg_word('h168);
   localparam mrs_reg_addr_t REG_DDM_WEAK = reg_word('h16C);
+  localparam mrs_reg_addr_t REG_DMLE_CTRL = reg_word('h170);
+  localparam mrs_reg_addr_t REG_DMLE_TAU1 = reg_word('h174);
+  localparam mrs_reg_addr_t REG_DMLE_TAU_NOISE = reg_word('h178);
+  localparam mrs_reg_addr_t REG_DMLE_TAU2 = reg_word('h17C);
 
   // Fixed values
   localparam logic [31:0] BLOCK_ID = 32'h4D52_0102;
@@ -97,6 +101,10 @@ package mrs_ctrl_pkg;
 
   // MIMO_MODE fields
   localparam int unsigned MIMO_MODE_DDM = 0;
+
+  // DMLE_CTRL fields
+  localparam int unsigned DMLE_CTRL_ENABLE = 0;
+  localparam int unsigned DMLE_CTRL_LEN = 8;
 
   // STATUS fields
   localparam int unsigned ST_CONFIGURED = 0;
@@ -126,6 +134,8 @@ package mrs_ctrl_pkg;
   localparam int unsigned PHASE_STEP_WORDS = 12;
   localparam int unsigned CHANNEL_MAP_WORDS = 72;
   localparam int unsigned CALIBRATION_WORDS = 192;
+  localparam int unsigned EL_DIRECTION_WORDS = 1_024;
+  localparam int unsigned EL_PAIR_WORDS = 4_096;
 
   // Geometry limits
   localparam int unsigned N_TX_MIN = 1;
@@ -133,6 +143,8 @@ package mrs_ctrl_pkg;
   localparam int unsigned N_SAMP_MIN = 2;
   localparam int unsigned N_RANGE_MIN = 2;
   localparam int unsigned N_DDM_MIN = 1;
+  localparam int unsigned DMLE_LEN_MIN = EL_LEN_MIN;
+  localparam int unsigned DMLE_LEN_MAX = N_EL;
 
   // Reset values of the pending set
   localparam logic [31:0] CFAR_CTRL_RESET = 32'h1208_4110;
@@ -145,5 +157,9 @@ package mrs_ctrl_pkg;
   localparam logic [12:0] DML_REQ_CAP_RESET = 13'd2048;
   localparam logic [3:0] N_DDM_RESET = 4'd1;
   localparam logic [DDM_WEAK_W-1:0] DDM_WEAK_RESET = 16'h0400;
+  localparam logic [EL_LEN_W-1:0] DMLE_LEN_RESET = 4'd8;
+  localparam logic [15:0] DMLE_TAU1_RESET = 16'd1311;
+  localparam logic [15:0] DMLE_TAU_NOISE_RESET = 16'd304;
+  localparam logic [15:0] DMLE_TAU2_RESET = 16'd16384;
 
 endpackage

@@ -75,6 +75,11 @@ module mrs_ctrl_regs
     value.ddm                = 1'b0;
     value.n_ddm              = N_DDM_RESET;
     value.ddm_weak           = DDM_WEAK_RESET;
+    value.dmle               = 1'b0;
+    value.dmle_len           = DMLE_LEN_RESET;
+    value.dmle_tau1          = DMLE_TAU1_RESET;
+    value.dmle_tau_noise     = DMLE_TAU_NOISE_RESET;
+    value.dmle_tau2          = DMLE_TAU2_RESET;
     return value;
   endfunction
 
@@ -88,6 +93,8 @@ module mrs_ctrl_regs
       TBL_CALIBRATION:    return TBL_WORDS_W'(CALIBRATION_WORDS);
       TBL_DIRECTION:      return TBL_WORDS_W'(DIRECTION_WORDS);
       TBL_PAIR:           return TBL_WORDS_W'(PAIR_WORDS);
+      TBL_EL_DIRECTION:   return TBL_WORDS_W'(EL_DIRECTION_WORDS);
+      TBL_EL_PAIR:        return TBL_WORDS_W'(EL_PAIR_WORDS);
       default:            return '0;
     endcase
   endfunction
@@ -105,7 +112,7 @@ module mrs_ctrl_regs
     access_kind_t kind;
     kind = '0;
     kind.mapped = 1'b1;
-    kind.in_pending = (word >= REG_N_TX) && (word <= REG_DDM_WEAK);
+    kind.in_pending = (word >= REG_N_TX) && (word <= REG_DMLE_TAU2);
     kind.ring_setup = (word == REG_RING_BASE_LO) || (word == REG_RING_BASE_HI) ||
                       (word == REG_RING_SIZE);
     case (word)
@@ -166,6 +173,7 @@ module mrs_ctrl_regs
   logic                                       commit;
   logic                                       geometry_ok;
   logic                                       ddm_ok;
+  logic                                       dmle_ok;
   logic                                       ring_size_ok;
   logic                                       table_large;
   logic                                       table_refused;
@@ -270,6 +278,13 @@ module mrs_ctrl_regs
       REG_MIMO_MODE:         read_view[MIMO_MODE_DDM] = pending_q.ddm;
       REG_N_DDM:             read_view[3:0] = pending_q.n_ddm;
       REG_DDM_WEAK:          read_view[DDM_WEAK_W-1:0] = pending_q.ddm_weak;
+      REG_DMLE_CTRL: begin
+        read_view[DMLE_CTRL_ENABLE]        = pending_q.dmle;
+        read_view[DMLE_CTRL_LEN+:EL_LEN_W] = pending_q.dmle_len;
+      end
+      REG_DMLE_TAU1:         read_view[15:0] = pending_q.dmle_tau1;
+      REG_DMLE_TAU_NOISE:    read_view[15:0] = pending_q.dmle_tau_noise;
+      REG_DMLE_TAU2:         read_view[15:0] = pending_q.dmle_tau2;
       default: begin
         if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_RUN)) begin
           read_view = counter_view;
@@ -299,8 +314,14 @@ module mrs_ctrl_regs
                   ((pending_q.n_tx >= 4'(DDM_M_MIN)) && (pending_q.n_ddm >= 4'(N_DDM_MIN)) &&
                    (pending_q.n_ddm < pending_q.n_tx));
 
+  // Check the elevation element count only with elevation DML on
+  assign dmle_ok = !pending_q.dmle ||
+                   ((pending_q.dmle_len >= EL_LEN_W'(DMLE_LEN_MIN)) &&
+                    (pending_q.dmle_len <= EL_LEN_W'(DMLE_LEN_MAX)));
+
   // Table writes are judged on the in-use and busy state before this cycle
-  assign table_large = (tbl_id_q == TBL_DIRECTION) || (tbl_id_q == TBL_PAIR);
+  assign table_large = (tbl_id_q == TBL_DIRECTION) || (tbl_id_q == TBL_PAIR) ||
+                       (tbl_id_q == TBL_EL_DIRECTION) || (tbl_id_q == TBL_EL_PAIR);
   assign table_refused = ({1'b0, tbl_index_q} >= table_words(
     tbl_id_q
   )) || (!table_large && set_in_use[tbl_set_q]) || (table_large && (!angle_hold_q || angle_busy));
@@ -316,7 +337,7 @@ module mrs_ctrl_regs
       if (kind_q.in_pending && armed_q) begin
         refused = 1'b1;
       end
-      if (commit && !armed_q && !(geometry_ok && ddm_ok)) begin
+      if (commit && !armed_q && !(geometry_ok && ddm_ok && dmle_ok)) begin
         refused = 1'b1;
       end
       if (kind_q.ring_setup && configured_q) begin
@@ -441,6 +462,13 @@ module mrs_ctrl_regs
         REG_MIMO_MODE:      pending_q.ddm <= merged[MIMO_MODE_DDM];
         REG_N_DDM:          pending_q.n_ddm <= merged[3:0];
         REG_DDM_WEAK:       pending_q.ddm_weak <= merged[DDM_WEAK_W-1:0];
+        REG_DMLE_CTRL: begin
+          pending_q.dmle     <= merged[DMLE_CTRL_ENABLE];
+          pending_q.dmle_len <= merged[DMLE_CTRL_LEN+:EL_LEN_W];
+        end
+        REG_DMLE_TAU1:      pending_q.dmle_tau1 <= merged[15:0];
+        REG_DMLE_TAU_NOISE: pending_q.dmle_tau_noise <= merged[15:0];
+        REG_DMLE_TAU2:      pending_q.dmle_tau2 <= merged[15:0];
         default:            ;
       endcase
     end

@@ -1,21 +1,26 @@
 // Register port checker
 
-module mrs_ctrl_regs_chk (
-  input logic        clk,
-  input logic        rst_n,
-  input logic        psel,
-  input logic        penable,
-  input logic        pwrite,
-  input logic [15:0] paddr,
-  input logic [31:0] pwdata,
-  input logic [ 3:0] pstrb,
-  input logic        pready,
-  input logic        pslverr,
-  input logic [31:0] prdata,
-  input logic        tbl_wr,
-  input logic        irq,
-  input logic [ 4:0] irq_status,
-  input logic [ 4:0] irq_enable
+module mrs_ctrl_regs_chk
+  import mrs_pkg::*;
+(
+  input logic                clk,
+  input logic                rst_n,
+  input logic                psel,
+  input logic                penable,
+  input logic                pwrite,
+  input logic [        15:0] paddr,
+  input logic [        31:0] pwdata,
+  input logic [         3:0] pstrb,
+  input logic                pready,
+  input logic                pslverr,
+  input logic [        31:0] prdata,
+  input logic                tbl_wr,
+  input logic [TBL_ID_W-1:0] tbl_id,
+  input logic                angle_hold,
+  input logic                angle_busy,
+  input logic                irq,
+  input logic [         4:0] irq_status,
+  input logic [         4:0] irq_enable
 );
 
   // One wait state: PREADY follows the first access cycle and nothing else
@@ -47,6 +52,12 @@ module mrs_ctrl_regs_chk (
   // One table write per APB access
   a_tbl_wr_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) tbl_wr |=> !tbl_wr);
+
+  // Large tables are written only under the hold with the angle stage idle
+  a_large_table_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    tbl_wr && (tbl_id inside {TBL_DIRECTION, TBL_PAIR, TBL_EL_DIRECTION, TBL_EL_PAIR})
+    |-> angle_hold && !angle_busy);
 
   // Level interrupt
   a_irq_level :

@@ -72,6 +72,14 @@ module mrs_ctrl_seq_chk
                                      (ctx[s].n_ddm < ctx[s].n_tx));
   end
 
+  // A frame in flight with elevation DML on has 3 to 8 elements
+  for (genvar s = 0; s < 2; s++) begin : g_dmle
+    a_dmle_len :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight[s] && ctx[s].dmle |-> (ctx[s].dmle_len >= EL_LEN_W'(EL_LEN_MIN)) &&
+                                      (ctx[s].dmle_len <= EL_LEN_W'(N_EL)));
+  end
+
   // Acquisition ends once per admitted frame
   a_acq_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -40,7 +40,7 @@
 
   // Expected table write one cycle after the decision
   bit                exp_tbl;
-  logic       [ 2:0] exp_tbl_id;
+  logic       [ 3:0] exp_tbl_id;
   logic              exp_tbl_set;
   logic       [15:0] exp_tbl_index;
   logic       [31:0] exp_tbl_data;
@@ -134,10 +134,16 @@
     c.ddm = reg_value(A_MIMO_MODE) [0];
     c.n_ddm = reg_value(A_N_DDM) [3:0];
     c.ddm_weak = reg_value(A_DDM_WEAK) [15:0];
+    c.dmle = reg_value(A_DMLE_CTRL) [0];
+    c.dmle_len = reg_value(A_DMLE_CTRL) [11:8];
+    c.dmle_tau1 = reg_value(A_DMLE_TAU1) [15:0];
+    c.dmle_tau_noise = reg_value(A_DMLE_TAU_NOISE) [15:0];
+    c.dmle_tau2 = reg_value(A_DMLE_TAU2) [15:0];
     return c;
   endfunction
 
-  // Geometry limits, and in DDM 2 to 12 sub-bands with 1 to M - 1 transmitters
+  // Geometry limits, in DDM 2 to 12 sub-bands with 1 to M - 1 transmitters, and
+  // with elevation DML on 3 to 8 elevation elements
   function automatic bit geometry_ok();
     int ntx = reg_value(A_N_TX);
     int nl = reg_value(A_N_LOOP);
@@ -146,8 +152,12 @@
     bit ddm = reg_value(A_MIMO_MODE) [0];
     int nddm = reg_value(A_N_DDM);
     bit ddm_ok = !ddm || (ntx >= 2 && ntx <= 12 && nddm >= 1 && nddm <= ntx - 1);
+    bit dmle = reg_value(A_DMLE_CTRL) [0];
+    int len = reg_value(A_DMLE_CTRL) [11:8];
+    bit dmle_ok = !dmle || (len >= 3 && len <= 8);
     return (ntx >= 1 && ntx <= 12) && (nl >= 1 && nl <= 128) &&
-           (ns % 2 == 0 && ns >= 2 && ns <= 256) && (nr % 2 == 0 && nr >= 2 && nr <= 256) && ddm_ok;
+           (ns % 2 == 0 && ns >= 2 && ns <= 256) && (nr % 2 == 0 && nr >= 2 && nr <= 256) && ddm_ok &&
+           dmle_ok;
   endfunction
 
   // A frame is in flight from the cycle after its admission until its angle stage is done
@@ -248,7 +258,7 @@
     if ((a == A_RING_BASE_LO || a == A_RING_BASE_HI || a == A_RING_SIZE) && m_configured) return 1;
     if (a == A_RING_SIZE && (merged[4:0] < 4 || merged[4:0] > 16)) return 1;
     if (a == A_TBL_DATA) begin
-      int id = reg_value(A_TBL_SEL) [2:0];
+      int id = reg_value(A_TBL_SEL) [3:0];
       bit set = reg_value(A_TBL_SEL) [8];
       int index = reg_value(A_TBL_INDEX) [15:0];
       if (index >= table_words_exp(id)) return 1;
@@ -256,7 +266,7 @@
         cov_tbl_in_use++;
         return 1;
       end
-      if ((id == 5 || id == 6) && (!reg_value(A_CTRL) [1] || busy_view(ANGLE))) return 1;
+      if ((id >= 5 && id <= 8) && (!reg_value(A_CTRL) [1] || busy_view(ANGLE))) return 1;
     end
     return 0;
   endfunction
@@ -587,7 +597,7 @@
           end
           A_TBL_DATA: begin
             exp_tbl = 1;
-            exp_tbl_id = reg_value(A_TBL_SEL) [2:0];
+            exp_tbl_id = reg_value(A_TBL_SEL) [3:0];
             exp_tbl_set = reg_value(A_TBL_SEL) [8];
             exp_tbl_index = reg_value(A_TBL_INDEX) [15:0];
             exp_tbl_data = apb.pwdata & bm;
