@@ -147,7 +147,7 @@
 #define MRS_TBL_SEL_OFFSET            0x038u
 #define MRS_TBL_SEL_RESET             0x00000000u
 #define MRS_TBL_SEL_ID_SHIFT          0u
-#define MRS_TBL_SEL_ID_MASK           0x7u
+#define MRS_TBL_SEL_ID_MASK           0xFu
 #define MRS_TBL_SEL_SET_SHIFT         8u
 #define MRS_TBL_SEL_SET_MASK          0x1u
 
@@ -321,6 +321,36 @@
 #define MRS_DDM_WEAK_VALUE_MASK       0xFFFFu
 #define MRS_DDM_WEAK_FRAC_BITS        8u
 
+/* Elevation DML of a frame. A commit with ENABLE 1 needs LEN from 3 to 8, the
+   populated elements of the elevation subarray. LEN is not checked with
+   ENABLE 0. */
+#define MRS_DMLE_CTRL_OFFSET          0x170u
+#define MRS_DMLE_CTRL_RESET           0x0800u
+#define MRS_DMLE_CTRL_ENABLE_SHIFT    0u
+#define MRS_DMLE_CTRL_ENABLE_MASK     0x1u
+#define MRS_DMLE_CTRL_LEN_SHIFT       8u
+#define MRS_DMLE_CTRL_LEN_MASK        0xFu
+#define MRS_DMLE_LEN_MIN              3u
+#define MRS_DMLE_LEN_MAX              8u
+
+#define MRS_DMLE_TAU1_OFFSET          0x174u
+#define MRS_DMLE_TAU1_RESET           1311u
+#define MRS_DMLE_TAU1_VALUE_SHIFT     0u
+#define MRS_DMLE_TAU1_VALUE_MASK      0xFFFFu
+#define MRS_DMLE_TAU1_FRAC_BITS       16u
+
+#define MRS_DMLE_TAU_NOISE_OFFSET      0x178u
+#define MRS_DMLE_TAU_NOISE_RESET       304u
+#define MRS_DMLE_TAU_NOISE_VALUE_SHIFT 0u
+#define MRS_DMLE_TAU_NOISE_VALUE_MASK  0xFFFFu
+#define MRS_DMLE_TAU_NOISE_FRAC_BITS   12u
+
+#define MRS_DMLE_TAU2_OFFSET          0x17Cu
+#define MRS_DMLE_TAU2_RESET           16384u
+#define MRS_DMLE_TAU2_VALUE_SHIFT     0u
+#define MRS_DMLE_TAU2_VALUE_MASK      0xFFFFu
+#define MRS_DMLE_TAU2_FRAC_BITS       12u
+
 /* Table IDs for TBL_SEL.ID and their word counts */
 #define MRS_TBL_RANGE_WINDOW          0u
 #define MRS_TBL_DOPPLER_WINDOW        1u
@@ -329,6 +359,8 @@
 #define MRS_TBL_CALIBRATION           4u
 #define MRS_TBL_DIRECTION             5u
 #define MRS_TBL_PAIR                  6u
+#define MRS_TBL_EL_DIRECTION          7u
+#define MRS_TBL_EL_PAIR               8u
 
 #define MRS_TBL_RANGE_WINDOW_WORDS    256u
 #define MRS_TBL_DOPPLER_WINDOW_WORDS  128u
@@ -337,6 +369,8 @@
 #define MRS_TBL_CALIBRATION_WORDS     192u
 #define MRS_TBL_DIRECTION_WORDS       8192u
 #define MRS_TBL_PAIR_WORDS            65536u
+#define MRS_TBL_EL_DIRECTION_WORDS    1024u
+#define MRS_TBL_EL_PAIR_WORDS         4096u
 
 /* Ring entries: 32 bytes read as eight little-endian 32-bit words */
 #define MRS_ENTRY_BYTES               32u
@@ -405,6 +439,25 @@
 #define MRS_REC_DDM_EXP_MASK          0x1Fu
 #define MRS_REC_DDM_EXP_BITS          5u
 
+/* Elevation DML fields of a record, zero when the frame has it off or the
+   snapshot read failed. EL_DML_FRAC is signed. */
+#define MRS_REC_EL_COUNT_WORD         6u
+#define MRS_REC_EL_COUNT_SHIFT        0u
+#define MRS_REC_EL_COUNT_MASK         0x3u
+#define MRS_REC_EL_EDGE_WORD          6u
+#define MRS_REC_EL_EDGE_SHIFT         2u
+#define MRS_REC_EL_EDGE_MASK          0x1u
+#define MRS_REC_EL_INDEX_WORD         6u
+#define MRS_REC_EL_INDEX_SHIFT        8u
+#define MRS_REC_EL_INDEX_MASK         0x3Fu
+#define MRS_REC_EL_DML_FRAC_WORD      6u
+#define MRS_REC_EL_DML_FRAC_SHIFT     16u
+#define MRS_REC_EL_DML_FRAC_MASK      0xFFu
+#define MRS_REC_EL_DML_FRAC_BITS      8u
+#define MRS_REC_EL_INDEX2_WORD        6u
+#define MRS_REC_EL_INDEX2_SHIFT       24u
+#define MRS_REC_EL_INDEX2_MASK        0x3Fu
+
 /* Record flags */
 #define MRS_REC_FLAG_EDGE             (1u << 0)
 #define MRS_REC_FLAG_READ_ERROR       (1u << 1)
@@ -433,7 +486,7 @@
 #define MRS_SUM_REQUESTS_MASK         0x1FFFu
 #define MRS_SUM_FLAGS_WORD            3u
 #define MRS_SUM_FLAGS_SHIFT           16u
-#define MRS_SUM_FLAGS_MASK            0x3FFu
+#define MRS_SUM_FLAGS_MASK            0x7FFu
 #define MRS_SUM_RANGE_SAT_WORD        4u
 #define MRS_SUM_RANGE_SAT_SHIFT       0u
 #define MRS_SUM_RANGE_SAT_MASK        0xFFFFu
@@ -443,6 +496,9 @@
 #define MRS_SUM_READ_ERRORS_WORD      5u
 #define MRS_SUM_READ_ERRORS_SHIFT     0u
 #define MRS_SUM_READ_ERRORS_MASK      0xFFFFu
+#define MRS_SUM_EL_PAIRS_WORD         5u
+#define MRS_SUM_EL_PAIRS_SHIFT        16u
+#define MRS_SUM_EL_PAIRS_MASK         0x1FFFu
 
 /* Summary flags */
 #define MRS_SUM_FLAG_ABORTED          (1u << 0)
@@ -455,6 +511,7 @@
 #define MRS_SUM_FLAG_SNAP_READ        (1u << 7)
 #define MRS_SUM_FLAG_FORMAT_ERROR     (1u << 8)
 #define MRS_SUM_FLAG_DDM              (1u << 9)
+#define MRS_SUM_FLAG_DMLE             (1u << 10)
 
 /* Entry field of a ring entry held as eight words */
 #define MRS_ENTRY_GET(words, name) \
