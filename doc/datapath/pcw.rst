@@ -11,9 +11,11 @@ Records
 ~~~~~~~
 
 For each detection the writer takes one meta entry from snapshot fetch, one
-beamformer result and one DML1 result, and also the next DML2 result when DML1
-has ``requested`` set. DML2 answers its requests in order, so no tag is needed.
-The record is built as follows.
+beamformer result, one DML1 result and one elevation DML result
+(``mrs_dmle_res_t``), and also the next DML2 result when DML1 has
+``requested`` set. All of them are taken in the same cycle. DML2 answers its
+requests in order and elevation DML answers every detection in order, so no
+tag is needed. The record is built as follows.
 
 .. list-table::
    :header-rows: 1
@@ -50,9 +52,14 @@ The record is built as follows.
      - tile read error in the frame status of the frame's slot
    * - flag 6, format error
      - ``format_error`` of the meta entry
+   * - el_count, el_edge, el_index, el_dml_frac, el_index2
+     - ``count``, ``edge_hit``, ``index``, ``frac`` and ``index2`` of the elevation DML result
 
-A record with a read error has az_index, az_frac, az_index2, el_beam, el_frac
-and beam_snr set to zero, whatever the results hold.
+A record with a read error has az_index, az_frac, az_index2, el_beam, el_frac,
+beam_snr and every elevation DML field set to zero, whatever the results hold.
+Elevation DML already gives a zero result for such a detection, and for every
+detection of a frame with ``DMLE_CTRL.ENABLE`` off, so those records carry the
+same bits as in a block without the feature.
 
 Summary
 ~~~~~~~
@@ -92,6 +99,10 @@ summary. Its fields are counted over the frame's records.
      - the saturating overflow counts of the frame status
    * - read_errors
      - records with a read error
+   * - el_pairs
+     - records with el_count 2
+   * - flag 10, elevation DML
+     - ``dmle`` of the context of the frame's slot
 
 Ring writes
 ~~~~~~~~~~~
@@ -100,7 +111,7 @@ Entries are issued in order at up to one per cycle, and the writer does not
 wait for a response before the next write. Entry ``k`` of the running count is
 issued only while ``k - RING_TAIL`` is below ``2^RING_SIZE``, with the tail
 register as it reads in the cycle of the check. Its request carries the index
-``k mod 2^RING_SIZE``, and bits 255:176 of its data beat are zero.
+``k mod 2^RING_SIZE``, and bits 255:222 of its data beat are zero.
 
 ``RING_HEAD`` advances by one in the cycle after each write response, error or
 not. A response with an error also raises ``ring_write_error`` in that cycle.
@@ -109,7 +120,10 @@ in every cycle after one in which an entry was ready and the ring had no room.
 With no entry waiting the event is low, even when the ring is full.
 
 The frame-done event and the angle stage's done pulse come in the cycle after
-the summary's response.
+the summary's response. The summary is written only after every record of the
+frame has been composed, and so after every elevation DML result of the frame
+has been taken. The done pulse therefore also marks the end of the frame in
+elevation DML, which has no done output of its own.
 
 Coalescing
 ~~~~~~~~~~

@@ -3,9 +3,9 @@ Snapshot fetch and calibration
 
 Snapshot fetch reads the detection list of the frame in order, fetches the
 768-byte snapshot of each detection from the Doppler cube ``DC[s]`` of the
-frame's slot, and hands 72 calibrated elements per detection to the beamformer
-and to DML1. The channel map (table 3) and the calibration table (table 4) are
-read from the set that the frame's ``TABLE_SET`` names.
+frame's slot, and hands 72 calibrated elements per detection to the beamformer,
+to DML1 and to elevation DML. The channel map (table 3) and the calibration
+table (table 4) are read from the set that the frame's ``TABLE_SET`` names.
 
 Values below are integers. ``round(v, n)`` is ``(v + 2^(n-1)) >> n`` with an
 arithmetic shift, and ``sat(v, n)`` clamps ``v`` to -2^(n-1) to 2^(n-1) - 1.
@@ -70,22 +70,26 @@ Streams
 
 For every detection in list order the unit sends:
 
-- the 72 elements (``mrs_elem_t``) in index order 0 to 71 on both ``bf_elem``
-  and ``dml_elem``, with ``last`` on element 71 and the detection's
-  ``read_error``, CFAR ``noise`` and DDM exponent ``ddm_exp`` (0 in TDM) on
-  every element,
+- the 72 elements (``mrs_elem_t``) in index order 0 to 71 on each of
+  ``bf_elem``, ``dml_elem`` and ``el_elem``, with ``last`` on element 71 and
+  the detection's ``read_error``, CFAR ``noise`` and DDM exponent ``ddm_exp``
+  (0 in TDM) on every element,
 - one ``mrs_meta_t`` with ``is_end`` = 0, the list entry (``mrs_det_t``), the
   ``read_error`` and ``format_error`` flags, the demultiplexer result ``ddm``
   (rotation, exponent, weak flag and full Doppler index, all zero in TDM), and
   ``total`` and ``drops`` zero.
 
-The two element streams carry identical data, and each consumer has its own
-``ready``, so one of them can run ahead of the other by the depth of its
-buffer. After the last detection's elements have been taken by both consumers,
-the unit sends one ``mrs_meta_t`` end marker with ``is_end`` = 1, ``det`` zero,
-``read_error`` and ``format_error`` = 0 and the ``total`` and ``drops`` of the
-list's end marker. An aborted frame's list holds only the end marker, so its
-meta stream is only that end marker.
+The three element streams carry identical data. Each has its own 16-entry
+buffer and its own ``ready``, and an element is issued only when every buffer
+has room for it, counting the elements still in calibration. A consumer can
+therefore run ahead of a stalled one by the depth of the buffer, and the
+stalled stream loses nothing. Elevation DML gets all 72 elements, although it
+uses only the elevation subarray, so that its stream stays in step with the
+other two. After the last detection's elements have been taken by all three
+consumers, the unit sends one ``mrs_meta_t`` end marker with ``is_end`` = 1,
+``det`` zero, ``read_error`` and ``format_error`` = 0 and the ``total`` and
+``drops`` of the list's end marker. An aborted frame's list holds only the end
+marker, so its meta stream is only that end marker.
 
 Throughput
 ~~~~~~~~~~
@@ -96,7 +100,7 @@ beats of a 16-bit snapshot or the decoded channels of 12 BFP blocks. The format
 and ``N_TX`` are taken from the context of the frame's slot when the angle stage
 starts. BFP blocks are decoded as they arrive, so a BFP snapshot has landed two
 cycles after its last beat. Calibration produces one element per cycle, so with
-both consumers ready a detection takes 72 cycles once its snapshot has landed.
+every consumer ready a detection takes 72 cycles once its snapshot has landed.
 This sustains one detection every 256 cycles with memory latencies of 80 to 120
 cycles in both formats. In a DDM frame the demultiplexer sits between the
 landed snapshot and calibration and keeps the same rate.
