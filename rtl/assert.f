@@ -15,4 +15,5 @@ rtl/assert/mrs_bfp_bind.sv
 -f rtl/snap/assert.f
 -f rtl/bf/assert.f
 -f rtl/dml/assert.f
+-f rtl/dmle/assert.f
 -f rtl/pcw/assert.f

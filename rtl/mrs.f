@@ -37,5 +37,6 @@ rtl/common/mrs_bfp_dec.sv
 -f rtl/snap/snap.f
 -f rtl/bf/bf.f
 -f rtl/dml/dml.f
+-f rtl/dmle/dmle.f
 -f rtl/pcw/pcw.f
 rtl/top/mrs_top.sv

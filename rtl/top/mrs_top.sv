@@ -63,7 +63,7 @@ module mrs_top
   // Register the block reset once per unit. Either reset input clears the
   // units from the next cycle on, and the AXI port guard also takes axi_rst_n
   // directly.
-  localparam int unsigned UNITS = 11;
+  localparam int unsigned UNITS = 12;
 
   logic ctrl_rst_n;
   logic ingest_rst_n;
@@ -75,6 +75,7 @@ module mrs_top
   logic bf_rst_n;
   logic dml1_rst_n;
   logic dml2_rst_n;
+  logic dmle_rst_n;
   logic pcw_rst_n;
 
   mrs_reset_reg #(
@@ -84,7 +85,8 @@ module mrs_top
     .rst_n     (rst_n),
     .axi_rst_n (axi_rst_n),
     .unit_rst_n({ctrl_rst_n, ingest_rst_n, range_fft_rst_n, mem_rst_n, doppler_rst_n,
-                 cfar_rst_n, snap_rst_n, bf_rst_n, dml1_rst_n, dml2_rst_n, pcw_rst_n})
+                 cfar_rst_n, snap_rst_n, bf_rst_n, dml1_rst_n, dml2_rst_n, dmle_rst_n,
+                 pcw_rst_n})
   );
 
   // Links between units
@@ -121,6 +123,10 @@ module mrs_top
     .clk  (clk),
     .rst_n(snap_rst_n)
   );
+  mrs_hs_if #(.W($bits(mrs_elem_t))) el_elem (
+    .clk  (clk),
+    .rst_n(snap_rst_n)
+  );
   mrs_hs_if #(.W($bits(mrs_meta_t))) meta (
     .clk  (clk),
     .rst_n(snap_rst_n)
@@ -136,6 +142,10 @@ module mrs_top
   mrs_hs_if #(.W($bits(mrs_dml2_res_t))) dml2_res (
     .clk  (clk),
     .rst_n(dml2_rst_n)
+  );
+  mrs_hs_if #(.W($bits(mrs_dmle_res_t))) dmle_res (
+    .clk  (clk),
+    .rst_n(dmle_rst_n)
   );
 
   // Register port
@@ -272,6 +282,7 @@ module mrs_top
     .snap_rd    (snap_rd),
     .bf_elem    (bf_elem),
     .dml_elem   (dml_elem),
+    .el_elem    (el_elem),
     .meta       (meta),
     .evt        (evt)
   );
@@ -305,6 +316,16 @@ module mrs_top
     .res        (dml2_res)
   );
 
+  mrs_dmle u_dmle (
+    .clk        (clk),
+    .rst_n      (dmle_rst_n),
+    .cfg        (cfg),
+    .tbl        (tbl),
+    .angle_stage(angle_stage),
+    .elem       (el_elem),
+    .res        (dmle_res)
+  );
+
   // Output
   mrs_pcw u_pcw (
     .clk        (clk),
@@ -315,6 +336,7 @@ module mrs_top
     .bf_res     (bf_res),
     .dml1_res   (dml1_res),
     .dml2_res   (dml2_res),
+    .dmle_res   (dmle_res),
     .ring_wr    (ring_wr),
     .evt        (evt)
   );
