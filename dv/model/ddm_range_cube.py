@@ -74,7 +74,7 @@ def main():
     cfg = mrs_scene.config_words(case["configs"][0])
     if not mrs_scene.is_ddm(cfg):
         raise SystemExit("ddm range cube: the first configuration is not a DDM frame")
-    array = mrs_scene.Array(mrs_scene.number(case.get("array_seed", 7)))
+    array = mrs_scene.case_array(case)[0]
     rng = np.random.default_rng(mrs_scene.number(spec["seed"]))
     cube, cells, pairs, wrapped = ddm_range_cube(array, cfg, spec, rng)
     os.makedirs(args.out, exist_ok=True)

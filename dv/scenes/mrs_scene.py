@@ -26,9 +26,12 @@ CFG_OFFSETS = {
     "rc_base1_hi": 0x14C, "dc_base0_lo": 0x150, "dc_base0_hi": 0x154,
     "dc_base1_lo": 0x158, "dc_base1_hi": 0x15C, "cube_format": 0x160,
     "mimo_mode": 0x164, "n_ddm": 0x168, "ddm_weak": 0x16C,
+    "dmle_ctrl": 0x170, "dmle_tau1": 0x174, "dmle_tau_noise": 0x178, "dmle_tau2": 0x17C,
 }
 
 DDM_KEYS = ("mimo_mode", "n_ddm", "ddm_weak")
+DMLE_REGISTERS = ("dmle_ctrl", "dmle_tau1", "dmle_tau_noise", "dmle_tau2")
+DMLE_KEYS = ("dmle", "dmle_len") + DMLE_REGISTERS
 
 # DML_TAU_NOISE of a DDM frame, 16 channels in the formula of the TDM value 342
 DDM_TAU_NOISE = 4104
@@ -42,6 +45,7 @@ CFG_DEFAULTS = {
     "rc_base1_hi": 0, "dc_base0_lo": 0x14000000, "dc_base0_hi": 0,
     "dc_base1_lo": 0x16000000, "dc_base1_hi": 0, "cube_format": 0,
     "mimo_mode": 0, "n_ddm": 1, "ddm_weak": 0x0400,
+    "dmle": 0, "dmle_len": 8, "dmle_tau1": 1311, "dmle_tau2": 16384,
 }
 
 
@@ -73,12 +77,28 @@ class Array:
             np.exp(1j * rng.uniform(-np.pi, np.pi, N_CH))
         self.steer_u = (np.arange(N_STEER) - 127.5) / 144.0
 
+        self.column = None
+
+    def set_column(self, channels, heights, phases):
+        """Stack the given channels in one vertical column for elevation DML
+
+        The column takes the heights and phase errors of the elevation
+        geometry, so the steering vectors of tables 7 and 8 fit it. Its
+        channels must lie outside the azimuth row."""
+        self.column = list(channels)
+        for k, v in enumerate(self.column):
+            self.az[v] = 0
+            self.el[v] = heights[k]
+            self.phase[v] = phases[k]
+
     def channel_map(self, n_tx):
         words = []
         for m in range(N_AZ):
             words.append(m if m < 16 * n_tx else 255)
         for k in range(N_EL):
-            if n_tx >= 12:
+            if self.column is not None and k < len(self.column):
+                words.append(self.column[k])
+            elif n_tx >= 12:
                 words.append(16 * (4 + k))
             else:
                 words.append(min(2 * k, 16 * n_tx - 1))
@@ -144,6 +164,72 @@ def large_tables(array, spec):
     return mrs_dml_tables.build(array.steering(), spec)
 
 
+# Elevation subarray
+
+def elevation_geometry(case):
+    """Column geometry of a case with elevation DML, or None"""
+    spec = case.get("elevation")
+    if spec is None:
+        return None
+    import mrs_dmle_tables
+    return mrs_dmle_tables.dmle_geometry(spec.get("geometry", "uniform8"))
+
+
+def elevation_column(array, case, geometry):
+    """Channels of the column, by default the rows that the geometry names"""
+    import mrs_dmle_tables
+    spec = case["elevation"]
+    if "channels" in spec:
+        channels = [number(v) for v in spec["channels"]]
+    else:
+        channels = mrs_dmle_tables.channel_map_words(geometry)
+    array.set_column(channels, geometry.heights, geometry.phase)
+    return channels
+
+
+def case_array(case):
+    """Array of a case, with its elevation column when the case has one"""
+    array = Array(number(case.get("array_seed", 7)))
+    geometry = elevation_geometry(case)
+    column = None if geometry is None else elevation_column(array, case, geometry)
+    return array, geometry, column
+
+
+def elevation_tables(geometry, length):
+    """Tables 7 and 8 of the first length elements of the column"""
+    import mrs_dmle_tables
+    part = mrs_dmle_tables.dmle_geometry(geometry.name, length=length)
+    return {7: mrs_dmle_tables.direction_words(part), 8: mrs_dmle_tables.pair_words(part)}
+
+
+def expand_targets(targets, geometry, rng):
+    """Point targets, with each bridge or mirror entry split into its two reflectors"""
+    import mrs_dmle_tables
+    points = []
+    for target in targets:
+        kind = target.get("kind", "point")
+        if kind == "point":
+            points.append(target)
+            continue
+        amp = float(target.get("amp", 0.1))
+        if kind == "bridge":
+            pair = mrs_dmle_tables.bridge_targets(geometry, rng, amp,
+                                                  float(target.get("separation", 1.0)),
+                                                  float(target.get("ratio", 2.0)))
+        elif kind == "mirror":
+            pair = mrs_dmle_tables.mirror_targets(geometry, rng, amp, target.get("el"),
+                                                  float(target.get("reflection", -0.7)))
+        else:
+            raise ValueError(kind)
+        for u, value in pair:
+            point = {key: item for key, item in target.items()
+                     if key in ("range", "doppler", "az")}
+            point.update({"el": float(u), "amp": float(abs(value)),
+                          "phase": float(np.angle(value))})
+            points.append(point)
+    return points
+
+
 # Stream
 
 def random_targets(spec, rng, doppler=(-60, 60)):
@@ -160,6 +246,8 @@ def random_targets(spec, rng, doppler=(-60, 60)):
             "amp": float(rng.uniform(*spec.get("amp", [0.02, 0.05]))),
             "phase": float(rng.uniform(0, 2 * np.pi)),
         }
+        if "el" in spec:
+            target["el"] = float(rng.uniform(*spec["el"]))
         if rng.uniform() < spec.get("pairs", 0):
             second = dict(target)
             second["az"] = target["az"] + spread
@@ -192,7 +280,7 @@ def ddm_chirps(array, n_tx, n_ddm, n_loop, targets):
     return values
 
 
-def frame_samples(array, cfg, frame, rng):
+def frame_samples(array, cfg, frame, rng, geometry=None):
     """Complex samples of one frame, shape (loops, slots, receivers, samples)"""
     n_tx, n_loop, n_samp = cfg["n_tx"], cfg["n_loop"], cfg["n_samp"]
     loops = np.arange(n_loop)[:, None, None, None]
@@ -202,8 +290,8 @@ def frame_samples(array, cfg, frame, rng):
     data = np.zeros((n_loop, n_tx, N_RX, n_samp), complex)
     ddm = is_ddm(cfg)
     doppler = (-64 * n_tx, 64 * n_tx) if ddm else (-60, 60)
-    for target in frame.get("targets", []) + random_targets(frame.get("random_targets"), rng,
-                                                            doppler):
+    for target in expand_targets(frame.get("targets", []), geometry, rng) + \
+            random_targets(frame.get("random_targets"), rng, doppler):
         amp = float(target.get("amp", 0.1)) * 32767
         rbin = float(target["range"])
         dbin = float(target.get("doppler", 0))
@@ -334,19 +422,31 @@ def pack_words(values):
 def config_words(spec):
     cfg = dict(CFG_DEFAULTS)
     for key, value in spec.items():
-        if key in CFG_OFFSETS:
+        if key in CFG_OFFSETS or key in DMLE_KEYS:
             cfg[key] = number(value)
     if "recip_ns" not in spec:
         cfg["recip_ns"] = int(round(65536 / cfg["n_samp"])) & 0xFFFF
     cfg.setdefault("dml_tau1", 0)
+    if "dmle_ctrl" not in spec:
+        cfg["dmle_ctrl"] = (number(cfg["dmle"]) & 1) | ((number(cfg["dmle_len"]) & 0xF) << 8)
+    if "dmle_tau_noise" not in spec:
+        cfg["dmle_tau_noise"] = dmle_tau_noise(cfg)
     return cfg
+
+
+def dmle_tau_noise(cfg):
+    """DMLE_TAU_NOISE for the element count and channel count of a configuration"""
+    import mrs_dmle_tables
+    length = min(max((cfg["dmle_ctrl"] >> 8) & 0xF, 2), 8)
+    channels = 16 if is_ddm(cfg) else 16 * cfg["n_tx"]
+    return mrs_dmle_tables.tau_noise(length, channels)
 
 
 def generate(case, out_dir):
     os.makedirs(out_dir, exist_ok=True)
     seed = number(case.get("seed", 1))
     rng = np.random.default_rng(seed)
-    array = Array(number(case.get("array_seed", 7)))
+    array, geometry, column = case_array(case)
 
     import mrs_dml_tables
     defaults = mrs_dml_tables.defaults()
@@ -358,10 +458,21 @@ def generate(case, out_dir):
         merged.update(spec)
         configs.append(config_words(merged))
 
-    # Configurations and tables. CUBE_FORMAT and the DDM registers are written
-    # only by cases that set them, so the older cases keep their register writes.
+    # Keep the column inside the channels that each frame carries
+    if geometry is not None:
+        for cfg in configs:
+            channels = 16 * (cfg["n_ddm"] if is_ddm(cfg) else cfg["n_tx"])
+            if max(column) >= channels:
+                raise ValueError("elevation column %s outside the %d channels of a configuration"
+                                 % (column, channels))
+
+    # Configurations and tables. CUBE_FORMAT, the DDM and the DMLE registers
+    # are written only by cases that set them, so the older cases keep their
+    # register writes.
     formats = any("cube_format" in spec for spec in case["configs"])
     modes = any(key in spec for spec in case["configs"] for key in DDM_KEYS)
+    elevation = geometry is not None or \
+        any(key in spec for spec in case["configs"] for key in DMLE_KEYS)
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
         for index, cfg in enumerate(configs):
             handle.write("config %d\n" % index)
@@ -369,6 +480,8 @@ def generate(case, out_dir):
                 if key == "cube_format" and not formats:
                     continue
                 if key in DDM_KEYS and not modes:
+                    continue
+                if key in DMLE_REGISTERS and not elevation:
                     continue
                 handle.write("%03x %08x\n" % (offset, cfg[key] & 0xFFFFFFFF))
     with open(os.path.join(out_dir, "tables.txt"), "w") as handle:
@@ -379,6 +492,17 @@ def generate(case, out_dir):
         handle.write("large\n")
         for table_id, words in large_tables(array, case.get("dml", {})).items():
             write_words(handle, table_id, words)
+        if geometry is not None:
+            length = number(case["elevation"].get("len", geometry.length))
+            for table_id, words in elevation_tables(geometry, length).items():
+                write_words(handle, table_id, words)
+
+    # Table 8 of every further element count that the case's frames use
+    if geometry is not None and "lengths" in case["elevation"]:
+        with open(os.path.join(out_dir, "dmle_tables.txt"), "w") as handle:
+            for length in case["elevation"]["lengths"]:
+                handle.write("length %d\n" % length)
+                write_words(handle, 8, elevation_tables(geometry, length)[8])
 
     # Frames
     with open(os.path.join(out_dir, "scene.txt"), "w") as handle:
@@ -387,7 +511,7 @@ def generate(case, out_dir):
             if frame.get("silent"):
                 words = np.zeros((cfg["n_loop"], cfg["n_tx"], N_RX, cfg["n_samp"]), np.uint32)
             else:
-                words = frame_samples(array, cfg, frame, rng)
+                words = frame_samples(array, cfg, frame, rng, geometry)
             beats = frame_beats(cfg, words, frame.get("defect"))
             name = "frame%03d.bin" % index
             write_beats(os.path.join(out_dir, name), beats)
