@@ -36,13 +36,14 @@ int32_t signed_field(const uint32_t *words, int hi, int lo) {
 }
 
 std::string describe_entry(const uint32_t *words) {
-  char text[640];
+  char text[768];
   const uint32_t kind = entry_field(words, 31, 30);
   if (kind == 1) {
     std::snprintf(text, sizeof text,
                   "record frame %u seq %u range %u doppler %u count %u flags 0x%02x az %u frac %d "
                   "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x "
-                  "doppler_full %d rotation %u ddm_exp %d",
+                  "doppler_full %d rotation %u ddm_exp %d el_count %u el_edge %u el_index %u "
+                  "el_dml_frac %d el_index2 %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 39, 32),
                   entry_field(words, 46, 40), entry_field(words, 49, 48), entry_field(words, 63, 56),
                   entry_field(words, 71, 64), int8_t(entry_field(words, 79, 72)),
@@ -50,16 +51,18 @@ std::string describe_entry(const uint32_t *words) {
                   int8_t(entry_field(words, 111, 104)), entry_field(words, 120, 112),
                   entry_field(words, 136, 128), entry_field(words, 159, 144),
                   signed_field(words, 171, 160), entry_field(words, 179, 176),
-                  signed_field(words, 188, 184));
+                  signed_field(words, 188, 184), entry_field(words, 193, 192),
+                  entry_field(words, 194, 194), entry_field(words, 205, 200),
+                  signed_field(words, 215, 208), entry_field(words, 221, 216));
   } else if (kind == 2) {
     std::snprintf(text, sizeof text,
                   "summary frame %u seq %u records %u total %u drops %u failed %u requests %u "
-                  "flags 0x%03x range_sat %u doppler_sat %u read_errors %u",
+                  "flags 0x%03x range_sat %u doppler_sat %u read_errors %u el_pairs %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 44, 32),
                   entry_field(words, 63, 48), entry_field(words, 79, 64), entry_field(words, 95, 80),
-                  entry_field(words, 108, 96), entry_field(words, 121, 112),
+                  entry_field(words, 108, 96), entry_field(words, 122, 112),
                   entry_field(words, 143, 128), entry_field(words, 159, 144),
-                  entry_field(words, 175, 160));
+                  entry_field(words, 175, 160), entry_field(words, 188, 176));
   } else {
     std::snprintf(text, sizeof text, "entry of kind %u: %08x %08x %08x %08x %08x %08x", kind,
                   words[0], words[1], words[2], words[3], words[4], words[5]);
@@ -104,6 +107,16 @@ bool Scene::load(const std::string &dir) {
       for (uint32_t k = 0; k < count; k++) tables >> std::hex >> words[k] >> std::dec;
       (*target)[id] = words;
     }
+  }
+
+  // Elevation pair tables of further element counts, in cases that change it
+  std::ifstream lengths(dir + "/dmle_tables.txt");
+  while (lengths >> word) {
+    uint32_t length, id, count;
+    lengths >> length >> word >> id >> count;
+    std::vector<uint32_t> words(count);
+    for (uint32_t k = 0; k < count; k++) lengths >> std::hex >> words[k] >> std::dec;
+    el_pair_tables[length] = words;
   }
 
   std::ifstream scene(dir + "/scene.txt");
@@ -213,11 +226,14 @@ void Testbench::note_fields(const uint32_t *words, const uint32_t *expected) {
       {"flags.format", 62, 62}, {"flags.weak", 63, 63},
       {"az_index", 71, 64},  {"az_frac", 79, 72},   {"az_index2", 87, 80}, {"el_beam", 98, 96},
       {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144},
-      {"doppler_full", 171, 160}, {"rotation", 179, 176}, {"ddm_exp", 188, 184}};
+      {"doppler_full", 171, 160}, {"rotation", 179, 176}, {"ddm_exp", 188, 184},
+      {"el_count", 193, 192}, {"el_edge", 194, 194}, {"el_index", 205, 200},
+      {"el_dml_frac", 215, 208}, {"el_index2", 221, 216}};
   static const Field summary[] = {
       {"frame/seq", 28, 0},  {"records", 44, 32},  {"total", 63, 48},      {"drops", 79, 64},
-      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 121, 112},
-      {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160}};
+      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 122, 112},
+      {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160},
+      {"el_pairs", 188, 176}};
   const bool is_record = (expected[0] >> 30) == 1;
   const Field *fields = is_record ? record : summary;
   const size_t count = is_record ? sizeof record / sizeof record[0] : sizeof summary / sizeof summary[0];

@@ -32,6 +32,7 @@ struct Scene {
   std::vector<std::vector<std::pair<uint32_t, uint32_t>>> configs;
   std::vector<std::map<uint32_t, std::vector<uint32_t>>> sets;
   std::map<uint32_t, std::vector<uint32_t>> large;
+  std::map<uint32_t, std::vector<uint32_t>> el_pair_tables;  // table 8 by element count
   struct Frame {
     uint32_t config;
     std::vector<Beat> beats;
