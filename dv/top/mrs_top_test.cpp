@@ -148,6 +148,7 @@ struct FrameEntries {
   std::vector<std::array<uint32_t, 8>> records;
   bool summary = false;
   uint32_t summary_flags = 0;
+  uint32_t el_pairs = 0;
 };
 
 uint32_t record_range(const std::array<uint32_t, 8> &words) { return words[1] & 0xFF; }
@@ -160,7 +161,8 @@ FrameEntries frame_entries(const Testbench &tb, uint32_t frame) {
     if ((entry.words[0] >> 30) == 1) result.records.push_back(entry.words);
     if ((entry.words[0] >> 30) == 2) {
       result.summary = true;
-      result.summary_flags = (entry.words[3] >> 16) & 0x3FF;
+      result.summary_flags = (entry.words[3] >> 16) & 0x7FF;
+      result.el_pairs = (entry.words[5] >> 16) & 0x1FFF;
     }
   }
   return result;
@@ -287,6 +289,126 @@ void report_exponents(Testbench &tb, bool every_value) {
   if (every_value) check(tb, all, "every exponent from 0 to 9 written in a BFP cube");
 }
 
+// Elevation DML fields of a record
+struct ElevationFields {
+  uint32_t count;
+  bool edge;
+  uint32_t index;
+  int32_t frac;
+  uint32_t index2;
+};
+
+ElevationFields record_elevation(const std::array<uint32_t, 8> &words) {
+  const uint32_t word = words[6];
+  return {word & 3, ((word >> 2) & 1) != 0, (word >> 8) & 0x3F, sign_extend((word >> 16) & 0xFF, 8),
+          (word >> 24) & 0x3F};
+}
+
+bool frame_dmle(Testbench &tb, uint32_t frame) {
+  uint32_t cfg[MRS_CFG_WORDS] = {};
+  return mrs_model_frame_config(tb.model(), frame, cfg) && (cfg[MRS_CFG_DMLE_CTRL] & 1);
+}
+
+// What the records of frames with elevation DML on showed
+struct ElevationTally {
+  uint32_t records = 0;
+  uint32_t singles = 0;
+  uint32_t pairs = 0;
+  uint32_t edges = 0;
+  uint32_t skipped = 0;
+  uint32_t skipped_between = 0;
+
+  void add(const ElevationTally &other) {
+    records += other.records;
+    singles += other.singles;
+    pairs += other.pairs;
+    edges += other.edges;
+    skipped += other.skipped;
+    skipped_between += other.skipped_between;
+  }
+};
+
+// Check the elevation fields of one frame's records and summary against the
+// rules of the feature, without the model. A frame with the feature off has
+// them all zero, and so has a record whose snapshot failed. A single target
+// has no second index, and its edge flag marks vector 0 or 63 with no
+// refinement. A pair has its lower index first and no refinement.
+ElevationTally check_elevation_fields(Testbench &tb, uint32_t frame) {
+  ElevationTally tally;
+  const bool on = frame_dmle(tb, frame);
+  const FrameEntries entries = frame_entries(tb, frame);
+  uint32_t broken = 0, pairs = 0;
+  int previous = -1, before_previous = -1;
+  for (const auto &words : entries.records) {
+    const ElevationFields el = record_elevation(words);
+    const bool zero = !el.count && !el.edge && !el.index && !el.frac && !el.index2;
+    const bool failed = record_flags(words) & 2;
+    if (!on || failed) {
+      broken += !zero;
+      if (on) tally.skipped++;
+    } else if (el.count == 1) {
+      const bool at_edge = el.index == 0 || el.index == 63;
+      broken += el.index2 != 0 || el.edge != at_edge || (el.edge && el.frac != 0);
+      tally.singles++;
+      tally.edges += el.edge;
+    } else if (el.count == 2) {
+      broken += el.edge || el.frac != 0 || el.index >= el.index2;
+      tally.pairs++;
+    } else {
+      broken++;
+    }
+    pairs += el.count == 2;
+    if (on) tally.records++;
+
+    // A skipped detection with computed ones on both sides, in list order
+    const int state = on ? (failed ? 0 : 1) : -1;
+    if (state == 1 && previous == 0 && before_previous == 1) tally.skipped_between++;
+    before_previous = previous;
+    previous = state;
+  }
+  const bool flagged = (entries.summary_flags >> 10) & 1;
+  check(tb, entries.summary && flagged == on && entries.el_pairs == pairs,
+        "frame " + std::to_string(frame) + (on ? ", elevation DML on" : ", elevation DML off") +
+            ": summary flag 10 " + std::to_string(flagged) + ", el_pairs " +
+            std::to_string(entries.el_pairs) + " of " + std::to_string(pairs) + " records");
+  check(tb, broken == 0,
+        "frame " + std::to_string(frame) + ": elevation fields of " +
+            std::to_string(entries.records.size()) + " records follow the rules (" +
+            std::to_string(broken) + " do not)");
+  return tally;
+}
+
+void report_elevation(const ElevationTally &tally) {
+  std::printf("elevation records: %u, %u single targets, %u at an edge, %u pairs, %u skipped, "
+              "%u skipped between computed ones\n",
+              tally.records, tally.singles, tally.edges, tally.pairs, tally.skipped,
+              tally.skipped_between);
+}
+
+// Records of a frame with two elevation targets, as the reader sees them
+void print_elevation_pairs(Testbench &tb, uint32_t frame) {
+  for (const auto &words : frame_entries(tb, frame).records) {
+    const ElevationFields el = record_elevation(words);
+    if (el.count == 2)
+      std::printf("  frame %u range %u doppler %u: elevation pair %u and %u\n", frame,
+                  record_range(words), record_doppler(words), el.index, el.index2);
+  }
+}
+
+// Load table 8 for an element count under ANGLE_HOLD, once the angle stage is idle
+void load_elevation_pairs(Testbench &tb, const Scene &scene, uint32_t length) {
+  if (!scene.el_pair_tables.count(length)) {
+    tb.fail("scene has no table 8 for " + std::to_string(length) + " elements");
+    return;
+  }
+  tb.apb_write(MRS_REG_CTRL, 2, 0);
+  tb.run_until([&] { return !(tb.apb_read(MRS_REG_STATUS) & (1u << 5)); }, 2000000,
+               "angle stage idle");
+  tb.write_table(MRS_TBL_EL_PAIR, 0, scene.el_pair_tables.at(length), 0);
+  tb.apb_write(MRS_REG_CTRL, 0, 0);
+  std::printf("table 8 for %u elements loaded under ANGLE_HOLD\n", length);
+}
+
 // Tests
 
 // Samples to point cloud over four frames from one configuration
@@ -321,7 +443,7 @@ void register_checks(Testbench &tb) {
   check(tb, (tb.apb_read(MRS_REG_STATUS, 0) & 0xFFFFFE7F) == 0, "STATUS idle after reset");
 
   // Unmapped and read-only addresses give PSLVERR and change nothing
-  for (uint32_t addr : {0x044u, 0x0B4u, 0x170u, 0x200u, 0xFFFCu}) {
+  for (uint32_t addr : {0x044u, 0x0B4u, 0x180u, 0x200u, 0xFFFCu}) {
     tb.apb_read(addr, 1);
     tb.apb_write(addr, 0xFFFFFFFF, 1);
   }
@@ -345,7 +467,7 @@ void register_checks(Testbench &tb) {
   tb.apb_write(MRS_REG_TBL_DATA, 0x123, 0);
   tb.apb_write(MRS_REG_TBL_DATA, 0x456, 0);
   tb.apb_write(MRS_REG_TBL_DATA, 0x789, 1);
-  tb.apb_write(MRS_REG_TBL_SEL, 7, 0);
+  tb.apb_write(MRS_REG_TBL_SEL, 9, 0);
   tb.apb_write(MRS_REG_TBL_INDEX, 0, 0);
   tb.apb_write(MRS_REG_TBL_DATA, 0, 1);
   tb.check_registers_against_model({MRS_REG_TBL_SEL, MRS_REG_TBL_INDEX, MRS_REG_TBL_DATA});
@@ -940,10 +1062,12 @@ void test_ddm_geometry(Testbench &tb, const Scene &scene) {
 }
 
 // Overlap of an angle stage with the acquisition or Doppler stage of a frame in
-// the other mode, seen through STATUS. Index [angle in DDM][stage of the other
-// frame is Doppler].
+// the other mode, seen through STATUS. The mode is DDM unless another is given.
+// Index [angle frame in the mode][stage of the other frame is Doppler].
 struct ModeOverlap {
   bool seen[2][2] = {};
+  bool (*mode)(Testbench &, uint32_t) = frame_ddm;
+  const char *names[2] = {"TDM", "DDM"};
 
   void poll(Testbench &tb) {
     const uint32_t before = tb.apb_read(MRS_REG_FRAME_NEXT);
@@ -956,8 +1080,8 @@ struct ModeOverlap {
       if (((status >> (20 + 2 * angle)) & 3) != 3) continue;
       const uint32_t angle_frame = (newest & 1) == angle ? newest : newest - 1;
       const uint32_t other_frame = (newest & 1) == other ? newest : newest - 1;
-      const bool angle_ddm = frame_ddm(tb, angle_frame);
-      if (angle_ddm == frame_ddm(tb, other_frame)) continue;
+      const bool angle_ddm = mode(tb, angle_frame);
+      if (angle_ddm == mode(tb, other_frame)) continue;
       const uint32_t rc_owner = (status >> (16 + 2 * other)) & 3;
       const uint32_t dc_owner = (status >> (20 + 2 * other)) & 3;
       const bool stages[2] = {rc_owner == 1, rc_owner == 2 || dc_owner == 2};
@@ -965,22 +1089,20 @@ struct ModeOverlap {
         if (!stages[doppler] || seen[angle_ddm][doppler]) continue;
         seen[angle_ddm][doppler] = true;
         std::printf("  frame %u (%s) %s while frame %u (%s) is in its angle stage\n", other_frame,
-                    angle_ddm ? "TDM" : "DDM", doppler ? "in Doppler" : "acquires", angle_frame,
-                    angle_ddm ? "DDM" : "TDM");
+                    names[!angle_ddm], doppler ? "in Doppler" : "acquires", angle_frame,
+                    names[angle_ddm]);
       }
     }
   }
 };
 
-// TDM and DDM frames back to back in both orders and both formats, each
-// configuration committed after the block has admitted the frame before it
-// and before its own frame start arrives
-void test_ddm_switch(Testbench &tb, const Scene &scene) {
+// Frames back to back, each configuration committed after the block has
+// admitted the frame before it and before its own frame start arrives
+void run_back_to_back(Testbench &tb, const Scene &scene, ModeOverlap &overlap) {
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
   bring_up(tb, scene, 12);
   for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
   uint32_t committed = scene.frames[0].config, next = 1;
-  ModeOverlap overlap;
   uint64_t next_poll = 0;
   tb.run_until(
       [&] {
@@ -1006,6 +1128,13 @@ void test_ddm_switch(Testbench &tb, const Scene &scene) {
       },
       40000000, "back-to-back frames");
   drain_ring(tb);
+}
+
+// TDM and DDM frames back to back in both orders and both formats
+void test_ddm_switch(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  ModeOverlap overlap;
+  run_back_to_back(tb, scene, overlap);
 
   std::string modes;
   bool as_scene = true;
@@ -1234,6 +1363,276 @@ void test_ddm_late_commit(Testbench &tb, const Scene &scene) {
   quiet_checks(tb);
 }
 
+// Elevation singles, edges and pairs (a bridge and a mirror image) in TDM,
+// BFP and DDM frames over random buffers. Each frame has its own
+// configuration and tables, loaded once the frame before it is done.
+void test_dmle_frames(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  bring_up(tb, scene, 10);
+  for (uint32_t k = 0; k < frames; k++) {
+    const uint32_t index = scene.frames[k].config;
+    const auto cfg = scene_config(scene, index);
+    if (k > 0) {
+      wait_frames(tb, k, 20000000);
+      drain_ring(tb);
+      load_small_tables(tb, scene, index, cfg[MRS_CFG_TABLE_SET] & 1);
+      tb.write_config(scene.configs.at(index));
+      tb.commit(0);
+    }
+    std::printf("frame %u: %s %s, elevation DML %s with %u elements\n", k,
+                (cfg[MRS_CFG_MIMO_MODE] & 1) ? "DDM" : "TDM",
+                (cfg[MRS_CFG_CUBE_FORMAT] & 1) ? "BFP" : "16-bit",
+                (cfg[MRS_CFG_DMLE_CTRL] & 1) ? "on" : "off", (cfg[MRS_CFG_DMLE_CTRL] >> 8) & 0xF);
+    stream_frame(tb, scene, k);
+  }
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+
+  ElevationTally total;
+  for (uint32_t k = 0; k < frames; k++) {
+    const auto cfg = scene_config(scene, scene.frames[k].config);
+    const bool ddm = cfg[MRS_CFG_MIMO_MODE] & 1, bfp = cfg[MRS_CFG_CUBE_FORMAT] & 1;
+    check(tb, frame_ddm(tb, k) == ddm && frame_bfp(tb, k) == bfp && frame_dmle(tb, k),
+          "frame " + std::to_string(k) + " in " + (ddm ? "DDM" : "TDM") + " and the " +
+              (bfp ? "BFP" : "16-bit") + " format with elevation DML on");
+    check_mode_fields(tb, k);
+    const ElevationTally tally = check_elevation_fields(tb, k);
+    std::printf("  frame %u: %u single targets, %u at an edge, %u pairs\n", k, tally.singles,
+                tally.edges, tally.pairs);
+    print_elevation_pairs(tb, k);
+    check(tb, tally.singles > 0 && tally.pairs >= 2,
+          "frame " + std::to_string(k) + " has single targets and at least two elevation pairs");
+    total.add(tally);
+  }
+  ring_totals(tb);
+  report_elevation(total);
+  check(tb, total.edges > 0, std::to_string(total.edges) + " single targets at a grid edge");
+  quiet_checks(tb);
+}
+
+// Elevation DML switched on, off and on again from frame to frame, with the
+// angle stage of a frame in one setting overlapping the acquisition and the
+// Doppler stage of the next in the other setting
+void test_dmle_switch(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  ModeOverlap overlap;
+  overlap.mode = frame_dmle;
+  overlap.names[0] = "elevation DML off";
+  overlap.names[1] = "elevation DML on";
+  run_back_to_back(tb, scene, overlap);
+
+  std::string settings;
+  bool as_scene = true;
+  ElevationTally total;
+  for (uint32_t k = 0; k < frames; k++) {
+    const auto cfg = scene_config(scene, scene.frames[k].config);
+    as_scene = as_scene && frame_dmle(tb, k) == bool(cfg[MRS_CFG_DMLE_CTRL] & 1) &&
+               frame_bfp(tb, k) == bool(cfg[MRS_CFG_CUBE_FORMAT] & 1);
+    settings += std::string(k ? ", " : "") + (frame_dmle(tb, k) ? "on " : "off ") +
+                (frame_bfp(tb, k) ? "BFP" : "16-bit");
+    total.add(check_elevation_fields(tb, k));
+  }
+  check(tb, as_scene, "frame settings " + settings);
+  check(tb, overlap.seen[1][0], "an angle stage with elevation DML on overlapped the acquisition of a frame with it off");
+  check(tb, overlap.seen[0][0], "an angle stage with elevation DML off overlapped the acquisition of a frame with it on");
+  check(tb, overlap.seen[1][1], "an angle stage with elevation DML on overlapped the Doppler stage of a frame with it off");
+  check(tb, overlap.seen[0][1], "an angle stage with elevation DML off overlapped the Doppler stage of a frame with it on");
+  ring_totals(tb);
+  report_elevation(total);
+  check(tb, total.singles > 0 && total.pairs > 0, "single targets and pairs in elevation");
+  quiet_checks(tb);
+}
+
+// Snapshot faults in frames with elevation DML on, one kind per frame, then a
+// clean frame. The failed snapshots sit between targets whose snapshots are
+// read, so a skipped detection comes right after a computed one. Frames run
+// one at a time, each with its own configuration and tables.
+void test_dmle_errors(Testbench &tb, const Scene &scene) {
+  struct Case {
+    const char *name;
+    bool format;                   // exponent above 9 rather than SLVERR
+    std::vector<uint32_t> ranges;  // range bins whose snapshots fail
+  };
+  const Case cases[] = {{"snapshot reads answered with SLVERR", false, {9}},
+                        {"snapshots with exponents above 9", true, {13}},
+                        {"snapshot reads answered with SLVERR", false, {9}},
+                        {"no error", false, {}}};
+  const uint32_t count = std::min<uint32_t>(4, static_cast<uint32_t>(scene.frames.size()));
+  bring_up(tb, scene, 10);
+  ElevationTally total;
+
+  for (uint32_t k = 0; k < count; k++) {
+    const Case &item = cases[k];
+    const uint32_t index = scene.frames[k].config;
+    const auto cfg = scene_config(scene, index);
+    const bool bfp = cfg[MRS_CFG_CUBE_FORMAT] & 1;
+    const uint64_t dc = cfg_base(cfg, (k & 1) ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+    const uint64_t range_bytes = bfp ? 128 * 384 : 128 * 768;
+    std::printf("frame %u: %s; %s %s\n", k, item.name, (cfg[MRS_CFG_MIMO_MODE] & 1) ? "DDM" : "TDM",
+                bfp ? "BFP" : "16-bit");
+
+    // Set up this frame's ranges, then its configuration and tables
+    tb.clear_error_regions();
+    for (uint32_t range : item.ranges) {
+      const uint64_t lo = dc + uint64_t(range) * range_bytes;
+      if (item.format)
+        tb.add_corrupt_range(lo, lo + range_bytes);
+      else
+        tb.add_region(lo, lo + range_bytes, 1, 2);
+    }
+    if (k > 0) {
+      load_small_tables(tb, scene, index, cfg[MRS_CFG_TABLE_SET] & 1);
+      tb.write_config(scene.configs.at(index));
+      tb.commit(0);
+    }
+    const uint32_t snap_before = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS);
+    stream_frame(tb, scene, k);
+    wait_frames(tb, k + 1, 20000000);
+    drain_ring(tb);
+
+    // Error status, counter and the flags of the failed records
+    const uint32_t err = tb.apb_read_checked(MRS_REG_ERR_STATUS);
+    const bool expect = !item.ranges.empty();
+    check(tb, bool(err & (1u << MRS_ERR_SNAP_READ)) == expect &&
+                  bool(err & (1u << MRS_ERR_FORMAT)) == item.format,
+          "ERR_STATUS snapshot and format bits as the case sets them");
+    tb.apb_write(MRS_REG_ERR_STATUS, err, 0);
+    const uint32_t snap_errors = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS) - snap_before;
+    const FrameEntries entries = frame_entries(tb, k);
+    uint32_t flagged = 0, wrong = 0;
+    for (const auto &words : entries.records) {
+      const bool failing =
+          std::count(item.ranges.begin(), item.ranges.end(), record_range(words)) > 0;
+      const uint32_t flags = record_flags(words);
+      flagged += (flags >> 1) & 1;
+      wrong += failing != bool(flags & 2) || (failing && bool(flags & 0x40) != item.format);
+    }
+    check(tb, wrong == 0 && (flagged > 0) == expect,
+          std::to_string(flagged) + " records flagged at the failing range bins and no other");
+    check(tb, snap_errors == flagged,
+          "CNT_SNAP_ERRORS counted " + std::to_string(snap_errors) + " failed snapshots");
+    check_mode_fields(tb, k);
+    const ElevationTally tally = check_elevation_fields(tb, k);
+    std::printf("  %zu records, %u skipped, %u skipped between computed ones\n",
+                entries.records.size(), tally.skipped, tally.skipped_between);
+    if (expect)
+      check(tb, tally.skipped_between > 0,
+            "a failed detection right after a computed one, and a computed one after it");
+    total.add(tally);
+  }
+  tb.clear_error_regions();
+  ring_totals(tb);
+  report_elevation(total);
+  quiet_checks(tb);
+}
+
+// DMLE registers: reset values, fields and strobes
+void dmle_register_checks(Testbench &tb) {
+  std::printf("DMLE registers\n");
+  const uint32_t ctrl = MRS_REG_DMLE_CTRL, tau1 = MRS_REG_DMLE_TAU1;
+  const uint32_t tau_noise = MRS_REG_DMLE_TAU_NOISE, tau2 = MRS_REG_DMLE_TAU2;
+  tb.check_registers_against_model({ctrl, tau1, tau_noise, tau2});
+  check(tb, tb.apb_read(ctrl, 0) == 0x800 && tb.apb_read(tau1, 0) == 1311 &&
+                tb.apb_read(tau_noise, 0) == 304 && tb.apb_read(tau2, 0) == 16384,
+        "DMLE_CTRL, DMLE_TAU1, DMLE_TAU_NOISE and DMLE_TAU2 reset to 0x800, 1311, 304 and 16384");
+
+  // Write every bit, and one byte of DMLE_TAU2
+  for (uint32_t addr : {ctrl, tau1, tau_noise}) tb.apb_write(addr, 0xFFFFFFFF, 0);
+  tb.apb_write(tau2, 0xFFFF1234, 0, 0x2);
+  tb.check_registers_against_model({ctrl, tau1, tau_noise, tau2});
+  check(tb, tb.apb_read(ctrl, 0) == 0xF01 && tb.apb_read(tau1, 0) == 0xFFFF &&
+                tb.apb_read(tau_noise, 0) == 0xFFFF && tb.apb_read(tau2, 0) == 0x1200,
+        "DMLE_CTRL bits 0 and 11:8, the thresholds' 16 bits and one strobed byte kept");
+}
+
+// Commits of element counts outside 3 to 8 with ENABLE set are refused. The
+// commit of the first configuration, with LEN 3, arms the set, which then
+// refuses writes.
+void dmle_commit_checks(Testbench &tb, const Scene &scene) {
+  std::printf("commits of element counts\n");
+  const uint32_t ctrl = MRS_REG_DMLE_CTRL, tau2 = MRS_REG_DMLE_TAU2;
+  tb.write_config(scene.configs.at(0));
+  for (uint32_t length : {0u, 2u, 9u, 15u}) {
+    tb.apb_write(ctrl, 1 | (length << 8), 0);
+    tb.commit(1);
+    check(tb, !(tb.apb_read(MRS_REG_STATUS, 0) & 2),
+          "commit with ENABLE 1 and LEN " + std::to_string(length) + " refused, nothing armed");
+  }
+  tb.write_config(scene.configs.at(0));
+  tb.commit(0);
+  check(tb, tb.apb_read(MRS_REG_STATUS, 0) & 2, "commit with ENABLE 1 and LEN 3 armed the set");
+  tb.apb_write(ctrl, 0x801, 1);
+  tb.apb_write(tau2, 0, 1);
+  tb.check_registers_against_model({ctrl, tau2});
+  check(tb, tb.apb_read(ctrl, 0) == 0x301, "DMLE_CTRL unchanged while armed");
+}
+
+// Write words of tables 7 and 8 while an angle stage holds detections, with
+// and without ANGLE_HOLD. Each is refused and leaves TBL_INDEX as it was.
+void refused_table_writes(Testbench &tb) {
+  tb.run_until([&] { return tb.apb_read(MRS_REG_STATUS) & (1u << 5); }, 2000000,
+               "angle stage running");
+  std::printf("large-table writes during the angle stage\n");
+  tb.apb_write(MRS_REG_TBL_SEL, MRS_TBL_EL_PAIR, 0);
+  tb.apb_write(MRS_REG_TBL_INDEX, 0, 0);
+  tb.apb_write(MRS_REG_TBL_DATA, 0, 1);
+  tb.apb_write(MRS_REG_TBL_DATA, 0x3FFFF, 1);
+  tb.apb_write(MRS_REG_CTRL, 2, 0);
+  tb.apb_write(MRS_REG_TBL_DATA, 0, 1);
+  tb.apb_write(MRS_REG_TBL_SEL, MRS_TBL_EL_DIRECTION, 0);
+  tb.apb_write(MRS_REG_TBL_INDEX, 5, 0);
+  tb.apb_write(MRS_REG_TBL_DATA, 0xFF, 1);
+  const uint32_t status = tb.apb_read(MRS_REG_STATUS, 0);
+  tb.apb_write(MRS_REG_CTRL, 0, 0);
+  tb.check_registers_against_model({MRS_REG_TBL_SEL, MRS_REG_TBL_INDEX});
+  check(tb, status & (1u << 5), "angle stage still running after the refused writes");
+}
+
+// Commits of the element count, then one frame of each count from 3 to 8 with
+// table 8 for that count loaded under ANGLE_HOLD between frames, and a frame
+// with the feature off and LEN 15, which is not checked
+void test_dmle_lengths(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  dmle_register_checks(tb);
+  bring_up(tb, scene, 10, 0, false);
+  dmle_commit_checks(tb, scene);
+  for (uint32_t k = 0; k < frames; k++) {
+    const uint32_t index = scene.frames[k].config;
+    const auto cfg = scene_config(scene, index);
+    const bool on = cfg[MRS_CFG_DMLE_CTRL] & 1;
+    const uint32_t length = (cfg[MRS_CFG_DMLE_CTRL] >> 8) & 0xF;
+    if (k > 0) {
+      wait_frames(tb, k, 20000000);
+      drain_ring(tb);
+      if (on) load_elevation_pairs(tb, scene, length);
+      tb.write_config(scene.configs.at(index));
+      tb.commit(0);
+      check(tb, tb.apb_read(MRS_REG_STATUS, 0) & 2,
+            "commit with ENABLE " + std::to_string(on) + " and LEN " + std::to_string(length) +
+                " armed the set");
+    }
+    std::printf("frame %u: elevation DML %s, LEN %u\n", k, on ? "on" : "off", length);
+    stream_frame(tb, scene, k);
+    if (k == 0) refused_table_writes(tb);
+  }
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+
+  ElevationTally total;
+  for (uint32_t k = 0; k < frames; k++) {
+    uint32_t cfg[MRS_CFG_WORDS] = {};
+    mrs_model_frame_config(tb.model(), k, cfg);
+    const ElevationTally tally = check_elevation_fields(tb, k);
+    std::printf("  frame %u, LEN %u: %u single targets, %u pairs\n", k,
+                (cfg[MRS_CFG_DMLE_CTRL] >> 8) & 0xF, tally.singles, tally.pairs);
+    total.add(tally);
+  }
+  ring_totals(tb);
+  report_elevation(total);
+  check(tb, total.records > 0, "records with elevation DML on");
+  quiet_checks(tb);
+}
+
 // BFP image of a range cube written in the 16-bit layout, with zero blocks for
 // the missing slot of an odd N_tx
 std::vector<uint8_t> bfp_range_cube(const std::vector<uint8_t> &cube, const uint32_t *cfg) {
@@ -1334,6 +1733,9 @@ void test_preloaded(Testbench &tb, const Scene &scene, const std::string &dir, P
               ", interrupt at %" PRIu64 "\n", last_sample, summary, interrupt);
   std::printf("latency: %" PRIu64 " cycles to the interrupt (target 5,000,000), %u records, "
               "%u two-target requests\n", interrupt - last_sample, tb.records_checked(), requests);
+  if (frame_dmle(tb, 0))
+    std::printf("latency: elevation DML on, %u records with two elevation targets\n",
+                (summary_words[5] >> 16) & 0x1FFF);
   check(tb, interrupt - last_sample <= 5000000, "frame latency within 5,000,000 cycles");
 }
 
@@ -1385,10 +1787,15 @@ int main(int argc, char **argv) {
       {"ddm_geometry", test_ddm_geometry}, {"ddm_switch", test_ddm_switch},
       {"ddm_errors", test_ddm_errors},   {"resets_ddm", test_resets},
       {"ddm_late_commit", test_ddm_late_commit}, {"ddm_sweep", test_ddm_geometry},
+      {"dmle_frames", test_dmle_frames},   {"dmle_switch", test_dmle_switch},
+      {"dmle_errors", test_dmle_errors},   {"dmle_lengths", test_dmle_lengths},
+      {"resets_dmle", test_resets},
   };
-  if (test == "latency" || test == "latency_bfp" || test == "latency_ddm" || test == "latency_ddm_bfp") {
+  if (test == "latency" || test == "latency_bfp" || test == "latency_ddm" || test == "latency_ddm_bfp" ||
+      test == "latency_dmle" || test == "latency_dmle_bfp" || test == "latency_dmle_ddm") {
     test_preloaded(tb, scene, dir, Preloaded::latency);
-  } else if (test == "latency_cap" || test == "latency_cap_bfp" || test == "latency_cap_ddm") {
+  } else if (test == "latency_cap" || test == "latency_cap_bfp" || test == "latency_cap_ddm" ||
+             test == "latency_cap_dmle") {
     test_preloaded(tb, scene, dir, Preloaded::latency_cap);
   } else if (test == "overflow" || test == "overflow_bfp" || test == "overflow_ddm") {
     test_preloaded(tb, scene, dir, Preloaded::overflow);

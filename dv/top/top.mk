@@ -10,7 +10,7 @@ TOP_MODEL_SRC   := $(wildcard dv/model/mrs_*.cpp)
 TOP_HARNESS_SRC := dv/harness/mrs_tb.cpp dv/top/mrs_top_test.cpp
 TOP_HEADERS     := $(wildcard dv/model/*.h dv/harness/*.h)
 TOP_RTL_SRC     := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt' 2>/dev/null)
-TOP_SCENE_SRC   := dv/scenes/mrs_scene.py dv/scenes/mrs_dml_tables.py
+TOP_SCENE_SRC   := dv/scenes/mrs_scene.py dv/scenes/mrs_dml_tables.py dv/scenes/mrs_dmle_tables.py
 
 TOP_VL_FLAGS := --cc --exe --build -j $(TOP_JOBS) --assert --x-assign unique --x-initial unique \
                 -Wno-fatal -Wno-lint -Wno-style rtl/lint/waivers.vlt \
@@ -227,3 +227,43 @@ top-latency_ddm_bfp latency-ddm-bfp: top-build $(TOP_SCENES)/latency_ddm_bfp/sce
 
 top-latency_cap_ddm latency-cap-ddm: top-build $(TOP_SCENES)/latency_cap_ddm/scene.txt
 	$(call top_run,latency_cap_ddm,latency_cap_ddm,+watchdog=2000000 +progress=1000000)
+
+# Elevation DML. The frames of these cases are small, so CFAR's noise estimate
+# carries the leakage of their own targets, and the frame cases give
+# DMLE_TAU_NOISE below the value of the formula, as they do for DML_TAU_NOISE
+TOP_DMLE_CI_TESTS := dmle_frames dmle_switch dmle_errors dmle_lengths resets_dmle
+TOP_CI_TESTS      += $(TOP_DMLE_CI_TESTS)
+TOP_TESTS         += $(addprefix top-,$(TOP_DMLE_CI_TESTS))
+
+TOP_ARGS_dmle_frames  := +cube_check=1 +random_fill=1
+TOP_ARGS_dmle_switch  := +random_fill=1
+TOP_ARGS_dmle_errors  := +random_fill=1
+TOP_ARGS_dmle_lengths :=
+TOP_ARGS_resets_dmle  := +reset_list=0,4
+
+.PHONY: $(addprefix top-,$(TOP_DMLE_CI_TESTS))
+
+$(addprefix top-,$(TOP_DMLE_CI_TESTS)): top-%: top-build $(TOP_SCENES)/%/scene.txt
+	$(call top_run,$*,$*,$(TOP_ARGS_$*))
+
+# Full-size latency runs with elevation DML on, outside CI: the scenes of the
+# latency runs with the elevation column and tables
+.PHONY: top-latency_dmle latency-dmle top-latency_dmle_bfp latency-dmle-bfp
+.PHONY: top-latency_dmle_ddm latency-dmle-ddm top-latency_cap_dmle latency-cap-dmle
+
+$(TOP_SCENES)/latency_dmle_ddm/scene.txt: $(TOP_CASES)/top_latency_dmle_ddm.json $(TOP_SCENE_SRC) \
+    dv/model/ddm_range_cube.py
+	$(PYTHON) dv/model/ddm_range_cube.py $< $(dir $@)
+	$(PYTHON) dv/scenes/mrs_scene.py $< $(dir $@)
+
+top-latency_dmle latency-dmle: top-build $(TOP_SCENES)/latency_dmle/scene.txt
+	$(call top_run,latency_dmle,latency_dmle,+watchdog=2000000)
+
+top-latency_dmle_bfp latency-dmle-bfp: top-build $(TOP_SCENES)/latency_dmle_bfp/scene.txt
+	$(call top_run,latency_dmle_bfp,latency_dmle_bfp,+watchdog=2000000)
+
+top-latency_dmle_ddm latency-dmle-ddm: top-build $(TOP_SCENES)/latency_dmle_ddm/scene.txt
+	$(call top_run,latency_dmle_ddm,latency_dmle_ddm,+watchdog=2000000)
+
+top-latency_cap_dmle latency-cap-dmle: top-build $(TOP_SCENES)/latency_cap_dmle/scene.txt
+	$(call top_run,latency_cap_dmle,latency_cap_dmle,+watchdog=2000000 +progress=1000000)
