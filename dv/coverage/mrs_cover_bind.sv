@@ -55,6 +55,22 @@ bind mrs_top mrs_ddm_cover u_ddm_cover (
   .meta_data    (meta.data)
 );
 
+bind mrs_top mrs_dmle_cover u_dmle_cover (
+  .clk        (clk),
+  .rst_n      (rst_n),
+  .admit      (acq.req && acq.grant),
+  .admit_slot (acq.slot),
+  .ctx_dmle   ({cfg.ctx[1].dmle, cfg.ctx[0].dmle}),
+  .ctx_len    ('{cfg.ctx[0].dmle_len, cfg.ctx[1].dmle_len}),
+  .slot_busy  ({(cfg.rc_owner[1] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[1] != mrs_pkg::OWNER_FREE),
+                (cfg.rc_owner[0] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[0] != mrs_pkg::OWNER_FREE)}),
+  .angle_start(angle_stage.start),
+  .angle_slot (angle_stage.slot),
+  .res_valid  (dmle_res.valid),
+  .res_ready  (dmle_res.ready),
+  .res_data   (dmle_res.data)
+);
+
 bind mrs_ingest_rx mrs_ingest_cover u_cover (
   .clk                   (clk),
   .rst_n                 (rst_n),
