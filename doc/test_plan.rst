@@ -323,3 +323,55 @@ target.
      - interface, Resets
      - ``top-resets_ddm``, ``top-overflow_ddm`` (not CI)
      -
+   * - ``DMLE_CTRL``, ``DMLE_TAU1``, ``DMLE_TAU_NOISE`` and ``DMLE_TAU2``:
+       reset values, fields, byte strobes, writes refused while armed, commits
+       with ``ENABLE`` set and ``LEN`` of 0, 2, 9 and 15 refused, ``LEN`` of 3
+       to 8 accepted, ``LEN`` not checked with ``ENABLE`` clear
+     - interface, Elevation DML and Registers
+     - ``top-dmle_lengths``
+     -
+   * - Setting of each frame at its admission, records and summary of frames
+       with the feature off equal to those of a block without it
+     - interface, Elevation DML
+     - ``top-dmle_switch``, ``top-dmle_lengths``, every older top-level test
+     - ``mrs_dmle_cover.dmle_admitted_on``, ``dmle_admitted_off``
+   * - Elevation DML of every detection in 16-bit TDM, BFP and DDM frames:
+       single targets with their refinement, targets beyond the grid edge,
+       pairs of a bridge over a car and of a target and its mirror image,
+       record fields, ``el_pairs`` and summary flag 10
+     - datapath, Elevation DML; interface, Descriptor ring
+     - ``top-dmle_frames`` (each record against the model and against the
+       rules of the fields), ``test-dmle``
+     - ``mrs_dmle_cover.el_count_1``, ``el_count_2``, ``el_edge``
+   * - Every element count ``L`` from 3 to 8, each with its table 8 loaded under
+       ``ANGLE_HOLD`` while the block is idle
+     - interface, Elevation DML and Tables
+     - ``top-dmle_lengths``
+     - ``mrs_dmle_cover.dmle_len_3`` to ``dmle_len_8``
+   * - Writes to tables 7 and 8 refused while an angle stage holds detections,
+       with and without ``ANGLE_HOLD``, leaving ``TBL_INDEX`` as it was
+     - interface, Tables and Meeting points
+     - ``top-dmle_lengths``
+     -
+   * - Frames with the feature on and off in flight together in both orders and
+       both formats, with an angle stage overlapping the acquisition and the
+       Doppler stage of a frame in the other setting
+     - interface, Elevation DML and Sequencing
+     - ``top-dmle_switch``
+     - ``mrs_dmle_cover.dmle_change_in_flight``
+   * - Snapshot read error and BFP snapshot format error in a frame with the
+       feature on: record flagged, elevation fields zero, the detection skipped
+       between computed ones and the records after it right
+     - interface, Errors; datapath, Elevation DML
+     - ``top-dmle_errors``
+     - ``mrs_dmle_cover.skipped_between_computed``
+   * - ``rst_n`` alone in a frame with the feature on
+     - interface, Resets
+     - ``top-resets_dmle``
+     -
+   * - Frame latency with the feature on, in the 16-bit and BFP formats, in
+       DDM and at the request cap
+     - interface, Elevation DML
+     - ``latency-dmle``, ``latency-dmle-bfp``, ``latency-dmle-ddm``,
+       ``latency-cap-dmle`` (not CI)
+     -
