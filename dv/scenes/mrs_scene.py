@@ -45,7 +45,7 @@ CFG_DEFAULTS = {
     "rc_base1_hi": 0, "dc_base0_lo": 0x14000000, "dc_base0_hi": 0,
     "dc_base1_lo": 0x16000000, "dc_base1_hi": 0, "cube_format": 0,
     "mimo_mode": 0, "n_ddm": 1, "ddm_weak": 0x0400,
-    "dmle": 0, "dmle_len": 8, "dmle_tau1": 1311, "dmle_tau2": 16384,
+    "dmle_ctrl": 0x0800, "dmle_tau1": 1311, "dmle_tau2": 16384,
 }
 
 
@@ -422,13 +422,14 @@ def pack_words(values):
 def config_words(spec):
     cfg = dict(CFG_DEFAULTS)
     for key, value in spec.items():
-        if key in CFG_OFFSETS or key in DMLE_KEYS:
+        if key in CFG_OFFSETS:
             cfg[key] = number(value)
     if "recip_ns" not in spec:
         cfg["recip_ns"] = int(round(65536 / cfg["n_samp"])) & 0xFFFF
     cfg.setdefault("dml_tau1", 0)
     if "dmle_ctrl" not in spec:
-        cfg["dmle_ctrl"] = (number(cfg["dmle"]) & 1) | ((number(cfg["dmle_len"]) & 0xF) << 8)
+        cfg["dmle_ctrl"] = (number(spec.get("dmle", 0)) & 1) | \
+            ((number(spec.get("dmle_len", 8)) & 0xF) << 8)
     if "dmle_tau_noise" not in spec:
         cfg["dmle_tau_noise"] = dmle_tau_noise(cfg)
     return cfg
