@@ -1375,7 +1375,7 @@ void test_dmle_frames(Testbench &tb, const Scene &scene) {
     if (k > 0) {
       wait_frames(tb, k, 20000000);
       drain_ring(tb);
-      load_small_tables(tb, scene, index, cfg[MRS_CFG_TABLE_SET] & 1);
+      load_small_tables(tb, scene, cfg[MRS_CFG_TABLE_SET] & 1, cfg[MRS_CFG_TABLE_SET] & 1);
       tb.write_config(scene.configs.at(index));
       tb.commit(0);
     }
@@ -1481,7 +1481,7 @@ void test_dmle_errors(Testbench &tb, const Scene &scene) {
         tb.add_region(lo, lo + range_bytes, 1, 2);
     }
     if (k > 0) {
-      load_small_tables(tb, scene, index, cfg[MRS_CFG_TABLE_SET] & 1);
+      load_small_tables(tb, scene, cfg[MRS_CFG_TABLE_SET] & 1, cfg[MRS_CFG_TABLE_SET] & 1);
       tb.write_config(scene.configs.at(index));
       tb.commit(0);
     }
