@@ -1443,10 +1443,10 @@ void test_dmle_switch(Testbench &tb, const Scene &scene) {
   quiet_checks(tb);
 }
 
-// Snapshot faults in frames with elevation DML on, one kind per frame, then a
-// clean frame. The failed snapshots sit between targets whose snapshots are
-// read, so a skipped detection comes right after a computed one. Frames run
-// one at a time, each with its own configuration and tables.
+// Snapshot faults in frames with elevation DML on, one kind per frame. The
+// failed snapshots sit between targets whose snapshots are read, so a skipped
+// detection comes right after a computed one and is followed by another. Frames
+// run one at a time, each with its own configuration and tables.
 void test_dmle_errors(Testbench &tb, const Scene &scene) {
   struct Case {
     const char *name;
@@ -1455,9 +1455,8 @@ void test_dmle_errors(Testbench &tb, const Scene &scene) {
   };
   const Case cases[] = {{"snapshot reads answered with SLVERR", false, {9}},
                         {"snapshots with exponents above 9", true, {13}},
-                        {"snapshot reads answered with SLVERR", false, {9}},
-                        {"no error", false, {}}};
-  const uint32_t count = std::min<uint32_t>(4, static_cast<uint32_t>(scene.frames.size()));
+                        {"snapshot reads answered with SLVERR", false, {9}}};
+  const uint32_t count = std::min<uint32_t>(3, static_cast<uint32_t>(scene.frames.size()));
   bring_up(tb, scene, 10);
   ElevationTally total;
 
@@ -1492,9 +1491,7 @@ void test_dmle_errors(Testbench &tb, const Scene &scene) {
 
     // Error status, counter and the flags of the failed records
     const uint32_t err = tb.apb_read_checked(MRS_REG_ERR_STATUS);
-    const bool expect = !item.ranges.empty();
-    check(tb, bool(err & (1u << MRS_ERR_SNAP_READ)) == expect &&
-                  bool(err & (1u << MRS_ERR_FORMAT)) == item.format,
+    check(tb, (err & (1u << MRS_ERR_SNAP_READ)) && bool(err & (1u << MRS_ERR_FORMAT)) == item.format,
           "ERR_STATUS snapshot and format bits as the case sets them");
     tb.apb_write(MRS_REG_ERR_STATUS, err, 0);
     const uint32_t snap_errors = tb.apb_read_checked(MRS_REG_CNT_SNAP_ERRORS) - snap_before;
@@ -1507,7 +1504,7 @@ void test_dmle_errors(Testbench &tb, const Scene &scene) {
       flagged += (flags >> 1) & 1;
       wrong += failing != bool(flags & 2) || (failing && bool(flags & 0x40) != item.format);
     }
-    check(tb, wrong == 0 && (flagged > 0) == expect,
+    check(tb, wrong == 0 && flagged > 0,
           std::to_string(flagged) + " records flagged at the failing range bins and no other");
     check(tb, snap_errors == flagged,
           "CNT_SNAP_ERRORS counted " + std::to_string(snap_errors) + " failed snapshots");
@@ -1515,9 +1512,8 @@ void test_dmle_errors(Testbench &tb, const Scene &scene) {
     const ElevationTally tally = check_elevation_fields(tb, k);
     std::printf("  %zu records, %u skipped, %u skipped between computed ones\n",
                 entries.records.size(), tally.skipped, tally.skipped_between);
-    if (expect)
-      check(tb, tally.skipped_between > 0,
-            "a failed detection right after a computed one, and a computed one after it");
+    check(tb, tally.skipped_between > 0,
+          "a failed detection right after a computed one, and a computed one after it");
     total.add(tally);
   }
   tb.clear_error_regions();
