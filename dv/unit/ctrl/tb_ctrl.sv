@@ -374,6 +374,8 @@ module tb_ctrl;
 
   `include "tb_ctrl_steps.svh"
 
+  `include "tb_ctrl_dmle.svh"
+
   initial begin
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -383,6 +385,7 @@ module tb_ctrl;
     reset_block(4);
     step_first_cycle_access();
     step_reset_values();
+    step_dmle_reset_values();
     step_read_only();
     step_read_write();
     step_tables();
@@ -396,14 +399,21 @@ module tb_ctrl;
     step_ddm_registers();
     step_ddm_commit_check();
     step_ddm_waiting_frame();
+    step_dmle_registers();
+    step_dmle_commit_check();
+    step_dmle_contexts();
+    step_dmle_tables();
     step_reset_traffic();
 
     $display(
       "coverage: same-cycle write %0d, same-cycle commit %0d, W1C against event %0d, table set in use %0d, admission stalls %0d, aborted stage starts %0d",
       cov_same_cycle_write, cov_same_cycle_commit, cov_w1c_vs_event, cov_tbl_in_use,
       cov_admit_stall, cov_aborted_stages);
+    $display("coverage: elevation table writes %0d accepted, %0d refused", cov_el_table_writes,
+             cov_el_table_refused);
     if (cov_same_cycle_write == 0 || cov_same_cycle_commit == 0 || cov_w1c_vs_event == 0 ||
-        cov_tbl_in_use == 0 || cov_admit_stall == 0 || cov_aborted_stages == 0) begin
+        cov_tbl_in_use == 0 || cov_admit_stall == 0 || cov_aborted_stages == 0 ||
+        cov_el_table_writes == 0 || cov_el_table_refused == 0) begin
       fail("a required case was not reached");
     end
     if (errors != 0) begin

@@ -50,9 +50,13 @@ localparam logic [15:0] A_CUBE_FORMAT = 16'h160;
 localparam logic [15:0] A_MIMO_MODE = 16'h164;
 localparam logic [15:0] A_N_DDM = 16'h168;
 localparam logic [15:0] A_DDM_WEAK = 16'h16C;
-localparam logic [15:0] A_LAST = A_DDM_WEAK;
+localparam logic [15:0] A_DMLE_CTRL = 16'h170;
+localparam logic [15:0] A_DMLE_TAU1 = 16'h174;
+localparam logic [15:0] A_DMLE_TAU_NOISE = 16'h178;
+localparam logic [15:0] A_DMLE_TAU2 = 16'h17C;
+localparam logic [15:0] A_LAST = A_DMLE_TAU2;
 
-localparam int unsigned N_WORDS = 'h5C;
+localparam int unsigned N_WORDS = 'h60;
 
 // ID value and error status bits
 localparam logic [31:0] ID_EXP = 32'h4D52_0102;
@@ -78,6 +82,18 @@ localparam int N_COUNTERS = 12;
 // Table lengths in words
 localparam int unsigned DIRECTION_WORDS_EXP = 8192;
 localparam int unsigned PAIR_WORDS_EXP = 65536;
+localparam int unsigned EL_DIRECTION_WORDS_EXP = 1024;
+localparam int unsigned EL_PAIR_WORDS_EXP = 4096;
+
+// Elevation DML control fields and element count limits
+localparam int DMLE_ENABLE = 0;
+localparam int DMLE_LEN_LSB = 8;
+localparam int DMLE_LEN_MIN = 3;
+localparam int DMLE_LEN_MAX = 8;
+localparam logic [31:0] DMLE_CTRL_RESET_EXP = 32'h0800;
+localparam logic [31:0] DMLE_TAU1_RESET_EXP = 32'd1311;
+localparam logic [31:0] DMLE_TAU_NOISE_RESET_EXP = 32'd304;
+localparam logic [31:0] DMLE_TAU2_RESET_EXP = 32'd16384;
 
 // Reset values of the tuning registers whose values the datapath sets
 localparam logic [31:0] TAU1_RESET_EXP = 32'd1311;
@@ -126,7 +142,7 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
     end
     A_RING_HEAD: info.read_only = 1;
     A_RING_TAIL: ;
-    A_TBL_SEL: info.mask = 32'h107;
+    A_TBL_SEL: info.mask = 32'h10F;
     A_TBL_INDEX: info.mask = 32'hFFFF;
     A_TBL_DATA: info.mask = 32'h0;
     A_CLIP_FLAGS: begin
@@ -206,6 +222,22 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
             info.mask  = 32'hFFFF;
             info.reset = 32'h0400;
           end
+          A_DMLE_CTRL: begin
+            info.mask  = 32'hF01;
+            info.reset = DMLE_CTRL_RESET_EXP;
+          end
+          A_DMLE_TAU1: begin
+            info.mask  = 32'hFFFF;
+            info.reset = DMLE_TAU1_RESET_EXP;
+          end
+          A_DMLE_TAU_NOISE: begin
+            info.mask  = 32'hFFFF;
+            info.reset = DMLE_TAU_NOISE_RESET_EXP;
+          end
+          A_DMLE_TAU2: begin
+            info.mask  = 32'hFFFF;
+            info.reset = DMLE_TAU2_RESET_EXP;
+          end
           default: info.mask = 32'hFF;
         endcase
       end else begin
@@ -226,8 +258,15 @@ function automatic int table_words_exp(input int id);
     4: return 192;
     5: return DIRECTION_WORDS_EXP;
     6: return PAIR_WORDS_EXP;
+    7: return EL_DIRECTION_WORDS_EXP;
+    8: return EL_PAIR_WORDS_EXP;
     default: return 0;
   endcase
+endfunction
+
+// Tables with one copy, written only under ANGLE_HOLD with the angle stage idle
+function automatic bit large_table(input int id);
+  return id >= 5 && id <= 8;
 endfunction
 
 function automatic logic [31:0] strobe_mask(input logic [3:0] strb);

@@ -40,7 +40,7 @@
 
   // Expected table write one cycle after the decision
   bit                exp_tbl;
-  logic       [ 2:0] exp_tbl_id;
+  logic       [TBL_ID_W-1:0] exp_tbl_id;
   logic              exp_tbl_set;
   logic       [15:0] exp_tbl_index;
   logic       [31:0] exp_tbl_data;
@@ -52,6 +52,8 @@
   int                cov_tbl_in_use = 0;
   int                cov_admit_stall = 0;
   int                cov_aborted_stages = 0;
+  int                cov_el_table_writes = 0;
+  int                cov_el_table_refused = 0;
 
   function automatic void model_reset();
     for (int a = 0; a < N_WORDS; a++) begin
@@ -134,6 +136,11 @@
     c.ddm = reg_value(A_MIMO_MODE) [0];
     c.n_ddm = reg_value(A_N_DDM) [3:0];
     c.ddm_weak = reg_value(A_DDM_WEAK) [15:0];
+    c.dmle = reg_value(A_DMLE_CTRL) [DMLE_ENABLE];
+    c.dmle_len = reg_value(A_DMLE_CTRL) [DMLE_LEN_LSB+:EL_LEN_W];
+    c.dmle_tau1 = reg_value(A_DMLE_TAU1) [15:0];
+    c.dmle_tau_noise = reg_value(A_DMLE_TAU_NOISE) [15:0];
+    c.dmle_tau2 = reg_value(A_DMLE_TAU2) [15:0];
     return c;
   endfunction
 
@@ -148,6 +155,13 @@
     bit ddm_ok = !ddm || (ntx >= 2 && ntx <= 12 && nddm >= 1 && nddm <= ntx - 1);
     return (ntx >= 1 && ntx <= 12) && (nl >= 1 && nl <= 128) &&
            (ns % 2 == 0 && ns >= 2 && ns <= 256) && (nr % 2 == 0 && nr >= 2 && nr <= 256) && ddm_ok;
+  endfunction
+
+  // Elevation element count, checked only with ENABLE set
+  function automatic bit elevation_ok();
+    bit enable = reg_value(A_DMLE_CTRL) [DMLE_ENABLE];
+    int len = reg_value(A_DMLE_CTRL) [DMLE_LEN_LSB+:EL_LEN_W];
+    return !enable || (len >= DMLE_LEN_MIN && len <= DMLE_LEN_MAX);
   endfunction
 
   // A frame is in flight from the cycle after its admission until its angle stage is done
@@ -244,11 +258,11 @@
     reg_info_t info = reg_info(a);
     if (!info.mapped || info.read_only) return 1;
     if (info.pending && m_armed) return 1;
-    if (a == A_CTRL && merged[0] && !m_armed && !geometry_ok()) return 1;
+    if (a == A_CTRL && merged[0] && !m_armed && !(geometry_ok() && elevation_ok())) return 1;
     if ((a == A_RING_BASE_LO || a == A_RING_BASE_HI || a == A_RING_SIZE) && m_configured) return 1;
     if (a == A_RING_SIZE && (merged[4:0] < 4 || merged[4:0] > 16)) return 1;
     if (a == A_TBL_DATA) begin
-      int id = reg_value(A_TBL_SEL) [2:0];
+      int id = reg_value(A_TBL_SEL) [TBL_ID_W-1:0];
       bit set = reg_value(A_TBL_SEL) [8];
       int index = reg_value(A_TBL_INDEX) [15:0];
       if (index >= table_words_exp(id)) return 1;
@@ -256,7 +270,7 @@
         cov_tbl_in_use++;
         return 1;
       end
-      if ((id == 5 || id == 6) && (!reg_value(A_CTRL) [1] || busy_view(ANGLE))) return 1;
+      if (large_table(id) && (!reg_value(A_CTRL) [1] || busy_view(ANGLE))) return 1;
     end
     return 0;
   endfunction
@@ -419,6 +433,10 @@
         merged = (read_view(a) & ~bm) | (apb.pwdata & bm);
         if (apb.pwrite) begin
           next_pslverr     = write_refused(a, merged);
+          if (a == A_TBL_DATA && reg_value(A_TBL_SEL) [TBL_ID_W-1:0] inside {4'd7, 4'd8}) begin
+            if (next_pslverr) cov_el_table_refused++;
+            else cov_el_table_writes++;
+          end
           next_rdata_valid = 1;
           wr_now           = 1;
           wr_ok            = !next_pslverr;
@@ -587,7 +605,7 @@
           end
           A_TBL_DATA: begin
             exp_tbl = 1;
-            exp_tbl_id = reg_value(A_TBL_SEL) [2:0];
+            exp_tbl_id = reg_value(A_TBL_SEL) [TBL_ID_W-1:0];
             exp_tbl_set = reg_value(A_TBL_SEL) [8];
             exp_tbl_index = reg_value(A_TBL_INDEX) [15:0];
             exp_tbl_data = apb.pwdata & bm;

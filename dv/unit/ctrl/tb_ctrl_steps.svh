@@ -166,7 +166,7 @@
       16'h07C,
       16'h0B4,
       16'h0FC,
-      16'h170,
+      16'h180,
       16'h200,
       16'h1000,
       16'hFFFC
@@ -261,7 +261,7 @@
     end
     apb_expect(A_TBL_DATA, 32'h0);
 
-    $display("-- table ID 7 and large tables without hold");
+    $display("-- large tables without hold");
     table_burst(7, 0, 0, 2, 1);
     table_burst(5, 0, 0, 2, 1);
     table_burst(6, 1, 0, 2, 1);
@@ -355,7 +355,7 @@
   endtask
 
   task automatic random_apb_op();
-    int kind = $urandom_range(9, 0);
+    int kind = $urandom_range(11, 0);
     logic [31:0] rdata;
     case (kind)
       0, 1: apb_read(A_STATUS, rdata);
@@ -371,6 +371,21 @@
       end
       7: apb_write(A_IRQ_STATUS, $urandom, 4'($urandom));
       8: apb_write(A_ERR_STATUS, $urandom, 4'($urandom));
+      10: begin
+        logic [31:0] value = $urandom;
+        value[11:8] = 4'($urandom_range(9, 2));
+        apb_write(16'(A_DMLE_CTRL + 4 * $urandom_range(3, 0)), value, 4'($urandom));
+      end
+      11: begin
+        int id = $urandom_range(8, 5);
+        int last = table_words_exp(id) - 1;
+        apb_write(A_CTRL, 32'h2, 4'hF);
+        apb_write(A_TBL_SEL, 32'(id) | (32'($urandom_range(1, 0)) << 8), 4'hF);
+        apb_write(A_TBL_INDEX, 32'($urandom_range(1, 0) ? $urandom_range(last + 1, last - 1) :
+                                   $urandom_range(3, 0)), 4'hF);
+        apb_write(A_TBL_DATA, $urandom, 4'($urandom));
+        apb_write(A_CTRL, 32'h0, 4'hF);
+      end
       default: apb_read(A_IRQ_STATUS, rdata);
     endcase
   endtask
@@ -402,6 +417,10 @@
     events_random   = 1;
     run_frames(30, 1000);
     wait_idle(20000);
+
+    // Leave a set that passes the commit check for the steps that follow
+    disarm();
+    apb_write(A_DMLE_CTRL, 32'h0800, 4'hF, 0);
     events_random = 0;
     ev_drive = '0;
     abort_percent = 0;
