@@ -39,6 +39,12 @@ module tb_pcw;
     .clk  (clk),
     .rst_n(rst_n)
   );
+  mrs_hs_if #(
+    .W($bits(mrs_dmle_res_t))
+  ) dmle_res (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
 
   mrs_pcw u_dut (
     .clk        (clk),
@@ -49,6 +55,7 @@ module tb_pcw;
     .bf_res     (bf_res),
     .dml1_res   (dml1_res),
     .dml2_res   (dml2_res),
+    .dmle_res   (dmle_res),
     .ring_wr    (ring_wr),
     .evt        (evt)
   );
@@ -89,6 +96,11 @@ module tb_pcw;
     logic [3:0]  rotation;
     logic [4:0]  ddm_exp;
     logic [11:0] doppler_full;
+    logic [1:0]  el_count;
+    logic [5:0]  el_index;
+    logic [7:0]  el_dml_frac;
+    logic [5:0]  el_index2;
+    bit          el_edge;
   } det_t;
 
   typedef struct {
@@ -97,6 +109,7 @@ module tb_pcw;
     bit         aborted;
     bit         ddm;
     int         sub_bands;
+    bit         dmle;
     mrs_fstat_t fstat;
     int         total;
     int         drops;
@@ -146,6 +159,13 @@ module tb_pcw;
     e[171:160] = d.doppler_full;
     e[179:176] = d.rotation;
     e[188:184] = d.ddm_exp;
+    if (!d.read_error) begin
+      e[193:192] = d.el_count;
+      e[194]     = d.el_edge && d.el_count == 2'd1;
+      e[205:200] = d.el_index;
+      e[215:208] = (d.el_count == 2'd1 && !d.el_edge) ? d.el_dml_frac : 8'd0;
+      e[221:216] = (d.el_count == 2'd2) ? d.el_index2 : 6'd0;
+    end
     return e;
   endfunction
 
@@ -154,14 +174,16 @@ module tb_pcw;
     int n = f.dets.size();
     int requests = 0;
     int read_errors = 0;
+    int el_pairs = 0;
     bit capped = 0;
     bit format_error = f.fstat.format_error;
-    logic [9:0] flags = '0;
+    logic [10:0] flags = '0;
     foreach (f.dets[i]) begin
       requests += f.dets[i].requested;
       read_errors += f.dets[i].read_error;
       capped |= f.dets[i].capped;
       format_error |= f.dets[i].format_error;
+      el_pairs += !f.dets[i].read_error && f.dets[i].el_count == 2'd2;
     end
     flags[0] = f.aborted || f.fstat.aborted;
     flags[1] = f.fstat.tile_read_error;
@@ -173,6 +195,7 @@ module tb_pcw;
     flags[7] = read_errors != 0;
     flags[8] = format_error;
     flags[9] = f.ddm;
+    flags[10] = f.dmle;
     e[15:0] = 16'(f.frame);
     e[28:16] = 13'(n);
     e[31:30] = 2'd2;
@@ -181,10 +204,11 @@ module tb_pcw;
     e[79:64] = 16'(f.drops);
     e[95:80] = 16'(failed);
     e[108:96] = 13'(requests);
-    e[121:112] = flags;
+    e[122:112] = flags;
     e[143:128] = f.fstat.range_overflow_count;
     e[159:144] = f.fstat.doppler_overflow_count;
     e[175:160] = 16'(read_errors);
+    e[188:176] = 13'(el_pairs);
     return e;
   endfunction
 
@@ -195,8 +219,8 @@ module tb_pcw;
   // Every draw is a statement of its own. The simulator's optimized build
   // evaluated a draw in the unselected arm of a conditional operator, and the
   // coverage build did not, so the stimulus of a seed depended on the build.
-  localparam int FRAME_DRAWS = 9;
-  localparam int DET_DRAWS = 21;
+  localparam int FRAME_DRAWS = 10;
+  localparam int DET_DRAWS = 26;
 
   // Draws of make_frame alone, without the abort and size picks of run_frames
   localparam int MAKE_DRAWS = FRAME_DRAWS - 2;
@@ -222,6 +246,7 @@ module tb_pcw;
   int pct_requested = 30;
   int pct_read_error = 10;
   int pct_ddm = 0;
+  int pct_dmle = 30;
 
   // Demultiplexer fields of a detection: rotation q0, exponent e and the weak
   // flag, with the full Doppler index d_s + 128 q0 wrapped to -64 M to 64 M - 1.
@@ -246,13 +271,57 @@ module tb_pcw;
     return d;
   endfunction
 
-  function automatic det_t random_det(input bit ddm, input int sub_bands);
+  // Elevation result as the unit gives it: zero for a frame with the feature
+  // off or a failed snapshot, else one target (inside or at an edge) or a pair
+  function automatic det_t set_dmle(input det_t d, input bit dmle, input int kind, input int first,
+                                    input int second, input logic [7:0] frac, input bit side);
+    d.el_count = '0;
+    d.el_index = '0;
+    d.el_dml_frac = '0;
+    d.el_index2 = '0;
+    d.el_edge = 0;
+    if (!dmle || d.read_error) return d;
+    if (kind < 4) begin
+      d.el_count = 2'd1;
+      d.el_index = 6'(1 + first % (N_EL_STEER - 2));
+      d.el_dml_frac = frac;
+    end else if (kind == 4) begin
+      d.el_count = 2'd1;
+      d.el_index = side ? 6'(N_EL_STEER - 1) : 6'd0;
+      d.el_edge = 1;
+    end else begin
+      if (second >= first) second++;
+      d.el_count = 2'd2;
+      d.el_index = 6'((first < second) ? first : second);
+      d.el_index2 = 6'((first < second) ? second : first);
+    end
+    return d;
+  endfunction
+
+  // Steps that set read_error after the draw still get a zero result, as the unit skips the detection
+  function automatic mrs_dmle_res_t dmle_result(input det_t d);
+    mrs_dmle_res_t r = '0;
+    if (d.read_error) return r;
+    r.count = d.el_count;
+    r.index = d.el_index;
+    r.frac = d.el_dml_frac;
+    r.index2 = d.el_index2;
+    r.edge_hit = d.el_edge;
+    return r;
+  endfunction
+
+  function automatic det_t random_det(input bit ddm, input int sub_bands, input bit dmle);
     det_t d;
     int unsigned capped_pick;
     int unsigned format_pick;
     int unsigned rotation_pick;
     int unsigned exp_pick;
     int unsigned weak_pick;
+    int unsigned el_kind_pick;
+    int unsigned el_first_pick;
+    int unsigned el_second_pick;
+    int unsigned el_dml_frac_pick;
+    int unsigned el_side_pick;
     d.range_bin = 8'($urandom);
     d.doppler = 7'($urandom);
     d.snr = 9'($urandom);
@@ -278,6 +347,13 @@ module tb_pcw;
     weak_pick = $urandom_range(1, 0);
     d = set_ddm(d, ddm, sub_bands, int'(rotation_pick) % sub_bands, int'(exp_pick) - 16,
                 weak_pick == 1);
+    el_kind_pick = $urandom_range(9, 0);
+    el_first_pick = $urandom_range(N_EL_STEER - 1, 0);
+    el_second_pick = $urandom_range(N_EL_STEER - 2, 0);
+    el_dml_frac_pick = $urandom;
+    el_side_pick = $urandom_range(1, 0);
+    d = set_dmle(d, dmle, int'(el_kind_pick), int'(el_first_pick), int'(el_second_pick),
+                 8'(el_dml_frac_pick), el_side_pick == 1);
     return d;
   endfunction
 
@@ -289,7 +365,11 @@ module tb_pcw;
   mrs_bf_res_t   bf_q         [$];
   mrs_dml1_res_t dml1_q       [$];
   mrs_dml2_res_t dml2_q       [$];
+  mrs_dmle_res_t dmle_q       [$];
   int            gap_pct = 50;
+
+  // Gaps of the elevation results alone, or -1 to follow the others
+  int            dmle_gap_pct = -1;
 
   // Set by the reset step, so that the sources offer their heads in reset and
   // a result taken there would be seen
@@ -337,6 +417,7 @@ module tb_pcw;
         r2.index_b = d.index_b;
         dml2_q.push_back(r2);
       end
+      dmle_q.push_back(dmle_result(d));
     end
   endtask
 
@@ -356,7 +437,11 @@ module tb_pcw;
 
   // Each source offers its head with random gaps and holds it until taken. The
   // handshake is sampled in the middle of the cycle that it completes.
-  `define TB_SOURCE(port, queue, stream) \
+  function automatic int dmle_gap();
+    return (dmle_gap_pct < 0) ? gap_pct : dmle_gap_pct;
+  endfunction
+
+  `define TB_SOURCE(port, queue, stream, gap) \
   initial begin \
     bit taken; \
     int unsigned gap_pick; \
@@ -372,7 +457,7 @@ module tb_pcw;
       if (!rst_n && !offer_in_reset) begin \
         port.valid = 1'b0; \
       end else if (!(port.valid && !taken)) begin \
-        if (queue.size() > 0 && gap_pick >= gap_pct) begin \
+        if (queue.size() > 0 && gap_pick >= gap) begin \
           port.valid = 1'b1; \
           port.data = queue[0]; \
         end else begin \
@@ -385,10 +470,11 @@ module tb_pcw;
     end \
   end
 
-  `TB_SOURCE(meta, meta_q, 1)
-  `TB_SOURCE(bf_res, bf_q, 2)
-  `TB_SOURCE(dml1_res, dml1_q, 3)
-  `TB_SOURCE(dml2_res, dml2_q, 4)
+  `TB_SOURCE(meta, meta_q, 1, gap_pct)
+  `TB_SOURCE(bf_res, bf_q, 2, gap_pct)
+  `TB_SOURCE(dml1_res, dml1_q, 3, gap_pct)
+  `TB_SOURCE(dml2_res, dml2_q, 4, gap_pct)
+  `TB_SOURCE(dmle_res, dmle_q, 9, dmle_gap())
 
   // ---------------------------------------------------------------------------
   // Memory engine with random acceptance, in-order responses and errors
@@ -521,6 +607,7 @@ module tb_pcw;
     cfg.fstat[f.slot] = f.fstat;
     cfg.ctx[f.slot].ddm = f.ddm;
     cfg.ctx[f.slot].n_tx = 4'(f.sub_bands);
+    cfg.ctx[f.slot].dmle = f.dmle;
     angle_stage.frame = 16'(f.frame);
     angle_stage.slot = f.slot;
     angle_stage.aborted = f.aborted;
@@ -556,6 +643,7 @@ module tb_pcw;
     int unsigned drop_count;
     int unsigned ddm_pick;
     int unsigned sub_band_pick;
+    int unsigned dmle_pick;
     ddm_pick = $urandom_range(99, 0);
     sub_band_pick = $urandom_range(N_TX_MAX, DDM_M_MIN);
     fstat_low = $urandom;
@@ -563,6 +651,7 @@ module tb_pcw;
     fstat_aborted = 1'($urandom);
     drop_pick = $urandom_range(3, 0);
     drop_count = $urandom_range(500, 1);
+    dmle_pick = $urandom_range(99, 0);
     f.frame = number;
     f.slot = 1'(number);
     f.aborted = aborted;
@@ -572,7 +661,8 @@ module tb_pcw;
     f.total = count + f.drops;
     f.ddm = ddm_pick < pct_ddm;
     f.sub_bands = int'(sub_band_pick);
-    for (int i = 0; i < count; i++) f.dets.push_back(random_det(f.ddm, f.sub_bands));
+    f.dmle = dmle_pick < pct_dmle;
+    for (int i = 0; i < count; i++) f.dets.push_back(random_det(f.ddm, f.sub_bands, f.dmle));
     return f;
   endfunction
 
@@ -612,6 +702,12 @@ module tb_pcw;
   int     cov_ddm_summaries = 0;
   int     cov_ddm_aborted = 0;
   int     cov_tdm_summaries = 0;
+  int     cov_el_singles = 0;
+  int     cov_el_edges = 0;
+  int     cov_el_pairs = 0;
+  int     cov_el_skipped = 0;
+  int     cov_el_summaries = 0;
+  int     cov_el_pair_summaries = 0;
 
   // Records whose inputs the writer has taken, and records it has issued
   int     records_taken = 0;
@@ -633,7 +729,7 @@ module tb_pcw;
         // From the second cycle in reset the writer takes and issues nothing
         reset_cycles++;
         if (reset_cycles >= 2) begin
-          if (meta.ready || bf_res.ready || dml1_res.ready || dml2_res.ready) begin
+          if (meta.ready || bf_res.ready || dml1_res.ready || dml2_res.ready || dmle_res.ready) begin
             fail("result taken in reset");
           end
           if (ring_wr.req_valid || ring_wr.data_valid) fail("ring write issued in reset");
@@ -740,6 +836,12 @@ module tb_pcw;
                 cov_negative_exp += e.data[188];
                 cov_ddm_failed += e.data[57];
               end
+              if (frames[e.frame_index].dmle) begin
+                cov_el_singles += (e.data[193:192] == 2'd1) && !e.data[194];
+                cov_el_edges += e.data[194];
+                cov_el_pairs += (e.data[193:192] == 2'd2);
+                cov_el_skipped += (e.data[193:192] == 2'd0);
+              end
             end else begin
               cov_format_from_fstat += e.data[120] && frames[e.frame_index].fstat.format_error;
               cov_format_from_records += e.data[120] && !frames[e.frame_index].fstat.format_error;
@@ -749,6 +851,8 @@ module tb_pcw;
               cov_ddm_summaries += e.data[121];
               cov_ddm_aborted += e.data[121] && e.data[112];
               cov_tdm_summaries += !e.data[121];
+              cov_el_summaries += e.data[122];
+              cov_el_pair_summaries += (e.data[188:176] != 0);
             end
             error_pick   = $urandom_range(99, 0);
             latency_pick = $urandom_range(latency_max, latency_min);
@@ -858,10 +962,12 @@ module tb_pcw;
     bf_q.delete();
     dml1_q.delete();
     dml2_q.delete();
+    dmle_q.delete();
     meta.valid = 1'b0;
     bf_res.valid = 1'b0;
     dml1_res.valid = 1'b0;
     dml2_res.valid = 1'b0;
+    dmle_res.valid = 1'b0;
   endtask
 
   // Forget the entries that the writer owed when the reset came
@@ -1045,7 +1151,7 @@ module tb_pcw;
       for (int rotation = 0; rotation < sub_bands; rotation++) begin
         foreach (edge_bins[b]) begin
           det_t d;
-          d = random_det(1, sub_bands);
+          d = random_det(1, sub_bands, f.dmle);
           d.read_error = 0;
           d.format_error = 0;
           if (edge_bins[b] >= 0) d.doppler = 7'(edge_bins[b]);
@@ -1059,7 +1165,7 @@ module tb_pcw;
       // Failed snapshots with a negative and a positive folded bin
       for (int b = 0; b < 2; b++) begin
         det_t d;
-        d = random_det(1, sub_bands);
+        d = random_det(1, sub_bands, f.dmle);
         d.read_error = 1;
         d.format_error = (b == 1);
         d.doppler = b ? 7'd100 : 7'd27;
@@ -1081,8 +1187,59 @@ module tb_pcw;
       frame_number++;
     end
 
+    $display("-- elevation DML results: one target, edges, pairs and skipped detections");
+    for (int dmle = 1; dmle >= 0; dmle--) begin
+      frame_t f;
+      f = make_frame(frame_number, 0, 0);
+      f.ddm = 0;
+      f.dmle = dmle;
+      for (int k = 0; k < 12; k++) begin
+        det_t d;
+        d = random_det(0, f.sub_bands, 0);
+        d.read_error = (k >= 10);
+        d.format_error = (k == 11);
+        case (k)
+          0: d = set_dmle(d, dmle, 5, 0, N_EL_STEER - 2, 8'd0, 0);
+          1: d = set_dmle(d, dmle, 5, 31, 31, 8'd0, 0);
+          2: d = set_dmle(d, dmle, 9, 40, 10, 8'd0, 0);
+          3: d = set_dmle(d, dmle, 0, 0, 0, 8'h80, 0);
+          4: d = set_dmle(d, dmle, 3, N_EL_STEER - 3, 0, 8'h7F, 0);
+          5: d = set_dmle(d, dmle, 1, 30, 0, 8'h00, 0);
+          6: d = set_dmle(d, dmle, 4, 17, 0, 8'h55, 0);
+          7: d = set_dmle(d, dmle, 4, 17, 0, 8'h55, 1);
+          8: d = set_dmle(d, dmle, 2, 45, 0, 8'hC3, 0);
+          default: d = set_dmle(d, dmle, 7, 3, 50, 8'h11, 0);
+        endcase
+        f.dets.push_back(d);
+      end
+      f.total = f.dets.size() + f.drops;
+      run_frame(f);
+      frame_number++;
+    end
+    begin
+      frame_t f;
+      f = make_frame(frame_number, 0, 1);
+      f.dmle = 1;
+      run_frame(f);
+      frame_number++;
+    end
+
+    $display("-- stalls on the elevation results alone");
+    pct_dmle = 100;
+    gap_pct = 0;
+    dmle_gap_pct = 90;
+    run_frames(6, 24, 0, 8);
+
+    $display("-- elevation results always offered, the other results stalled");
+    gap_pct = 80;
+    dmle_gap_pct = 0;
+    run_frames(4, 24, 0, 8);
+    gap_pct = 50;
+    dmle_gap_pct = -1;
+
     $display("-- TDM and DDM frames mixed, with aborts, read errors and backpressure");
     pct_ddm = 50;
+    pct_dmle = 50;
     pct_read_error = 20;
     run_frames(12, 16, 20);
     pct_read_error = 10;
@@ -1132,6 +1289,7 @@ module tb_pcw;
     if (offered_in_reset == 0) fail("no result was offered in reset");
     if (starts_after_reset != 3) fail("frames not started with results in the first cycle after reset");
     pct_ddm = 0;
+    pct_dmle = 30;
     gap_pct = 50;
     latency_min = 1;
     latency_max = 20;
@@ -1162,6 +1320,8 @@ module tb_pcw;
     if (cycle - start_cycle > 2 * 200 + 200) fail("record rate below one per two cycles");
 
     wait_drained();
+    if (dmle_q.size() != 0 || dmle_res.valid)
+      fail($sformatf("%0d elevation results left after the last frame", dmle_q.size()));
     $display(
       "frames %0d, entries %0d, RECORDS interrupts %0d (%0d by timeout), ring-full cycles %0d",
       frame_number, data_seen, records_irqs, timeout_irqs, full_cycles);
@@ -1177,11 +1337,17 @@ module tb_pcw;
     $display(
       "coverage: DDM summaries %0d (%0d aborted), TDM summaries %0d, result cycles offered in reset %0d",
       cov_ddm_summaries, cov_ddm_aborted, cov_tdm_summaries, offered_in_reset);
+    $display(
+      "coverage: elevation one target %0d, edges %0d, pairs %0d, skipped %0d, summaries with the flag %0d, with pairs %0d",
+      cov_el_singles, cov_el_edges, cov_el_pairs, cov_el_skipped, cov_el_summaries,
+      cov_el_pair_summaries);
     if (cov_pairs == 0 || cov_edges == 0 || cov_read_errors == 0 || cov_capped == 0 ||
         cov_aborted == 0 || cov_failed == 0 || cov_drops == 0 || cov_format_records == 0 ||
         cov_format_from_records == 0 || cov_format_from_fstat == 0 || cov_ddm_records == 0 ||
         cov_weak == 0 || cov_negative_full == 0 || cov_negative_exp == 0 || cov_ddm_failed == 0 ||
-        cov_ddm_summaries == 0 || cov_ddm_aborted == 0 || cov_tdm_summaries == 0) begin
+        cov_ddm_summaries == 0 || cov_ddm_aborted == 0 || cov_tdm_summaries == 0 ||
+        cov_el_singles == 0 || cov_el_edges == 0 || cov_el_pairs == 0 || cov_el_skipped == 0 ||
+        cov_el_summaries == 0 || cov_el_pair_summaries == 0) begin
       fail("a required case was not reached");
     end
     if (errors != 0) begin
