@@ -188,6 +188,23 @@ def ignored_writes(rng):
     return writes
 
 
+def elevation_writes(rng):
+    """Words of tables 7 and 8 at the indices of both snapshot tables, which keep their contents."""
+    writes = []
+    for table, table_set in ((7, 0), (8, 1)):
+        for index in (0, 5, 64, 71, 191):
+            writes.append((table, table_set, index, rng.getrandbits(32)))
+    return writes
+
+
+def elevation_note(frame):
+    """Elevation setting and el_elem readiness of a frame, for the progress lines."""
+    note = ", elevation DML on" if frame.get("dmle") else ""
+    if "el_ready" in frame:
+        note += f", el_elem ready {frame['el_ready']}%"
+    return note
+
+
 def error_beats(rng, kind):
     split = rng.randint(1, BEATS - 1)
     if kind == "first":
@@ -459,6 +476,8 @@ def main():
         if reload_all and not frame.get("restart"):
             apply(table_writes(rng, 0, [9]) + table_writes(rng, 1, [10, 71]))
         reload_all = False
+        if frame.get("el_tables"):
+            apply(elevation_writes(rng))
         if "reload" in frame:
             apply(table_writes(rng, frame["reload"], [0, 63, 64], frame.get("extremes", False),
                                frame.get("map_limit", 0)))
@@ -478,7 +497,7 @@ def main():
             f"{int(other.get('bfp', False))} {other.get('n_tx', 12)} {other.get('at', 0)} "
             f"{int(bool(ddm))} {ddm.get('n_ddm', 0)} {ddm.get('weak', 0)} "
             f"{int(frame.get('restart', False))} {int(other.get('ddm', False))} "
-            f"{other.get('n_ddm', 1)}")
+            f"{other.get('n_ddm', 1)} {frame.get('el_ready', 100)} {int(frame.get('dmle', False))}")
         reload_all = "reset_at" in frame
         frame_errors = {int(k): v for k, v in frame.get("errors", {}).items()}
         if ddm:
@@ -489,7 +508,7 @@ def main():
                   f"{'BFP' if bfp else '16-bit'} M {n_tx} N_ddm {ddm['n_ddm']} weak {ddm['weak']}, "
                   f"{count} detections, {stats[0]} read errors, {stats[1]} format errors"
                   f"{' reset in traffic' if frame.get('reset_at') else ''}"
-                  f"{' started after a reset' if frame.get('restart') else ''}")
+                  f"{' started after a reset' if frame.get('restart') else ''}{elevation_note(frame)}")
             continue
         if bfp:
             stats = bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements)
@@ -500,7 +519,8 @@ def main():
             bfp_detections += count
             print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} BFP "
                   f"N_tx {n_tx}, {bfp_beats(n_tx)} beats, {count} detections, "
-                  f"{stats[3]} across 4 KB, {stats[1]} read errors, {stats[2]} format errors")
+                  f"{stats[3]} across 4 KB, {stats[1]} read errors, {stats[2]} format errors"
+                  f"{elevation_note(frame)}")
             continue
         cells = rng.sample(range(256 * 128), count)
         for d, cell in enumerate(cells):
@@ -521,7 +541,7 @@ def main():
                 elements.append(model.pack_element(value, m, read_error, noise))
         print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} "
               f"{count} detections{' aborted' if frame.get('aborted') else ''}"
-              f"{' reset in traffic' if frame.get('reset_at') else ''}")
+              f"{' reset in traffic' if frame.get('reset_at') else ''}{elevation_note(frame)}")
 
     if saturated == 0:
         sys.exit("snap cases: no element reaches saturation")

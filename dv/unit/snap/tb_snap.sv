@@ -65,6 +65,8 @@ module tb_snap;
     bit          restart;
     bit          other_ddm;
     int unsigned other_n_ddm;
+    int unsigned el_ready;
+    bit          dmle;
     write_c      writes      [$];
     det_c        dets        [$];
 
@@ -112,6 +114,12 @@ module tb_snap;
     .rst_n(rst_n)
   );
   mrs_hs_if #(
+    .W(ELEM_BITS)
+  ) el_elem (
+    .clk  (clk),
+    .rst_n(rst_n)
+  );
+  mrs_hs_if #(
     .W($bits(mrs_meta_t))
   ) meta (
     .clk  (clk),
@@ -128,6 +136,7 @@ module tb_snap;
     .snap_rd    (snap_rd),
     .bf_elem    (bf_elem),
     .dml_elem   (dml_elem),
+    .el_elem    (el_elem),
     .meta       (meta),
     .evt        (evt)
   );
@@ -183,7 +192,7 @@ module tb_snap;
         frame = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.slot,
           frame.table_set,
           frame.aborted,
@@ -208,7 +217,9 @@ module tb_snap;
           frame.ddm_weak,
           frame.restart,
           frame.other_ddm,
-          frame.other_n_ddm
+          frame.other_n_ddm,
+          frame.el_ready,
+          frame.dmle
         );
         frame.writes = pending;
         pending.delete();
@@ -301,9 +312,9 @@ module tb_snap;
         frame_active = 1'b1;
       end
       $display(
-        "tb_snap: frame %0d starts, slot %0d, table set %0d, %s %s, %0d beats, %0d detections, aborted %0b",
+        "tb_snap: frame %0d starts, slot %0d, table set %0d, %s %s, %0d beats, %0d detections, aborted %0b, elevation DML %0b, el_elem ready %0d%%",
         f, frame.slot, frame.table_set, frame.mode(), frame.bfp ? "BFP" : "16-bit", frame.beats(),
-        frame.dets.size(), frame.aborted);
+        frame.dets.size(), frame.aborted, frame.dmle, frame.el_ready);
       if (frame.reset_at != 0) begin
         repeat (frame.reset_at) @(posedge clk);
         if (frame_ended) begin
@@ -338,6 +349,7 @@ module tb_snap;
     cfg.ctx[frame.slot].ddm       <= frame.ddm;
     cfg.ctx[frame.slot].n_ddm     <= 4'(frame.n_ddm);
     cfg.ctx[frame.slot].ddm_weak  <= DDM_WEAK_W'(frame.ddm_weak);
+    cfg.ctx[frame.slot].dmle      <= frame.dmle;
   endtask
 
   // Angle stage start, in the cycle after the next edge
@@ -369,6 +381,7 @@ module tb_snap;
     elems_before        = elems_before + frame.dets.size() * ELEMS;
     bf_count            = elems_before;
     dml_count           = elems_before;
+    el_count            = elems_before;
     meta_count          = 0;
     read_error_events   = read_errors_sent;
     format_error_events = format_errors_sent;
@@ -562,16 +575,19 @@ module tb_snap;
   // Element and meta consumers
   int unsigned bf_count;
   int unsigned dml_count;
+  int unsigned el_count;
   int unsigned meta_count;
   int unsigned meta_cycle          [$];
   int unsigned read_error_events;
   int unsigned format_error_events;
   logic        bf_ready;
   logic        dml_ready;
+  logic        el_ready;
   logic        meta_ready;
 
   assign bf_elem.ready  = bf_ready;
   assign dml_elem.ready = dml_ready;
+  assign el_elem.ready  = el_ready;
   assign meta.ready     = meta_ready;
 
   always @(posedge clk) begin
@@ -579,11 +595,13 @@ module tb_snap;
     if (!rst_n) begin
       bf_ready   <= 1'b0;
       dml_ready  <= 1'b0;
+      el_ready   <= 1'b0;
       meta_ready <= 1'b0;
     end else begin
       bf_ready   <= $urandom_range(99) < frame.bf_ready;
       dml_ready  <= $urandom_range(99) < frame.dml_ready;
       meta_ready <= $urandom_range(99) < frame.meta_ready;
+      el_ready   <= $urandom_range(99) < frame.el_ready;
       if (bf_elem.valid && bf_elem.ready) begin
         check_elem("bf_elem", bf_count, bf_elem.data);
         bf_count++;
@@ -591,6 +609,10 @@ module tb_snap;
       if (dml_elem.valid && dml_elem.ready) begin
         check_elem("dml_elem", dml_count, dml_elem.data);
         dml_count++;
+      end
+      if (el_elem.valid && el_elem.ready) begin
+        check_elem("el_elem", el_count, el_elem.data);
+        el_count++;
       end
       if (meta.valid && meta.ready) begin
         check_meta(frame, meta.data);
@@ -719,9 +741,14 @@ module tb_snap;
     meta_count++;
     if (got.is_end) begin
       done = elems_before + frame.dets.size() * ELEMS;
-      if (bf_count != done || dml_count != done) begin
+      if (bf_count != done || dml_count != done || el_count != done) begin
         fail($sformatf(
-             "end marker with %0d and %0d of %0d elements taken", bf_count, dml_count, done));
+             "end marker with %0d, %0d and %0d of %0d elements taken",
+             bf_count,
+             dml_count,
+             el_count,
+             done
+             ));
       end
       report_frame(frame);
       elems_before = done;
@@ -765,7 +792,7 @@ module tb_snap;
   always @(posedge clk) begin
     if (rst_n && frame_active && !(snap_rd.data_valid || (det.valid && det.ready)
         || (bf_elem.valid && bf_elem.ready) || (dml_elem.valid && dml_elem.ready)
-        || (meta.valid && meta.ready) || reads.size() != 0)) begin
+        || (el_elem.valid && el_elem.ready) || (meta.valid && meta.ready) || reads.size() != 0)) begin
       idle_cycles <= idle_cycles + 1;
     end else begin
       idle_cycles <= 0;
@@ -786,6 +813,9 @@ module tb_snap;
            format_error_events,
            format_errors_sent
            ));
+    end
+    if (el_count != bf_count || dml_count != bf_count) begin
+      fail($sformatf("streams end at %0d, %0d and %0d elements", bf_count, dml_count, el_count));
     end
     $display("tb_snap: %0d elements on each stream, %0d read error events, %0d format error events",
              bf_count, read_error_events, format_error_events);
