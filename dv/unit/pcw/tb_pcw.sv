@@ -159,7 +159,7 @@ module tb_pcw;
     e[171:160] = d.doppler_full;
     e[179:176] = d.rotation;
     e[188:184] = d.ddm_exp;
-    if (!d.read_error) begin
+    if (f.dmle && !d.read_error) begin
       e[193:192] = d.el_count;
       e[194]     = d.el_edge && d.el_count == 2'd1;
       e[205:200] = d.el_index;
@@ -183,7 +183,7 @@ module tb_pcw;
       read_errors += f.dets[i].read_error;
       capped |= f.dets[i].capped;
       format_error |= f.dets[i].format_error;
-      el_pairs += !f.dets[i].read_error && f.dets[i].el_count == 2'd2;
+      el_pairs += f.dmle && !f.dets[i].read_error && f.dets[i].el_count == 2'd2;
     end
     flags[0] = f.aborted || f.fstat.aborted;
     flags[1] = f.fstat.tile_read_error;
@@ -271,16 +271,14 @@ module tb_pcw;
     return d;
   endfunction
 
-  // Elevation result as the unit gives it: zero for a frame with the feature
-  // off or a failed snapshot, else one target (inside or at an edge) or a pair
-  function automatic det_t set_dmle(input det_t d, input bit dmle, input int kind, input int first,
+  // Elevation result of a computed detection: one target inside the grid or at
+  // an edge, or a pair. The unit skips the detection, and gives a zero result,
+  // when the frame has the feature off or the snapshot failed.
+  function automatic det_t set_dmle(input det_t d, input int kind, input int first,
                                     input int second, input logic [7:0] frac, input bit side);
-    d.el_count = '0;
-    d.el_index = '0;
-    d.el_dml_frac = '0;
     d.el_index2 = '0;
+    d.el_dml_frac = '0;
     d.el_edge = 0;
-    if (!dmle || d.read_error) return d;
     if (kind < 4) begin
       d.el_count = 2'd1;
       d.el_index = 6'(1 + first % (N_EL_STEER - 2));
@@ -298,10 +296,9 @@ module tb_pcw;
     return d;
   endfunction
 
-  // Steps that set read_error after the draw still get a zero result, as the unit skips the detection
-  function automatic mrs_dmle_res_t dmle_result(input det_t d);
+  function automatic mrs_dmle_res_t dmle_result(input frame_t f, input det_t d);
     mrs_dmle_res_t r = '0;
-    if (d.read_error) return r;
+    if (!f.dmle || d.read_error) return r;
     r.count = d.el_count;
     r.index = d.el_index;
     r.frac = d.el_dml_frac;
@@ -310,7 +307,7 @@ module tb_pcw;
     return r;
   endfunction
 
-  function automatic det_t random_det(input bit ddm, input int sub_bands, input bit dmle);
+  function automatic det_t random_det(input bit ddm, input int sub_bands);
     det_t d;
     int unsigned capped_pick;
     int unsigned format_pick;
@@ -352,7 +349,7 @@ module tb_pcw;
     el_second_pick = $urandom_range(N_EL_STEER - 2, 0);
     el_dml_frac_pick = $urandom;
     el_side_pick = $urandom_range(1, 0);
-    d = set_dmle(d, dmle, int'(el_kind_pick), int'(el_first_pick), int'(el_second_pick),
+    d = set_dmle(d, int'(el_kind_pick), int'(el_first_pick), int'(el_second_pick),
                  8'(el_dml_frac_pick), el_side_pick == 1);
     return d;
   endfunction
@@ -417,7 +414,7 @@ module tb_pcw;
         r2.index_b = d.index_b;
         dml2_q.push_back(r2);
       end
-      dmle_q.push_back(dmle_result(d));
+      dmle_q.push_back(dmle_result(f, d));
     end
   endtask
 
@@ -662,7 +659,7 @@ module tb_pcw;
     f.ddm = ddm_pick < pct_ddm;
     f.sub_bands = int'(sub_band_pick);
     f.dmle = dmle_pick < pct_dmle;
-    for (int i = 0; i < count; i++) f.dets.push_back(random_det(f.ddm, f.sub_bands, f.dmle));
+    for (int i = 0; i < count; i++) f.dets.push_back(random_det(f.ddm, f.sub_bands));
     return f;
   endfunction
 
@@ -897,6 +894,11 @@ module tb_pcw;
 
         outstanding = data_seen - responses;
         if (outstanding > max_outstanding) max_outstanding = outstanding;
+
+        // Take the elevation result in the cycle of its meta entry
+        if ((dmle_res.valid && dmle_res.ready) !==
+            (meta.valid && meta.ready && !meta.data[$bits(mrs_meta_t)-1]))
+          fail("elevation result not taken with its meta entry");
 
         // Count the records the writer now owes
         if (meta.valid && meta.ready && !meta.data[$bits(mrs_meta_t)-1]) records_taken++;
@@ -1151,7 +1153,7 @@ module tb_pcw;
       for (int rotation = 0; rotation < sub_bands; rotation++) begin
         foreach (edge_bins[b]) begin
           det_t d;
-          d = random_det(1, sub_bands, f.dmle);
+          d = random_det(1, sub_bands);
           d.read_error = 0;
           d.format_error = 0;
           if (edge_bins[b] >= 0) d.doppler = 7'(edge_bins[b]);
@@ -1165,7 +1167,7 @@ module tb_pcw;
       // Failed snapshots with a negative and a positive folded bin
       for (int b = 0; b < 2; b++) begin
         det_t d;
-        d = random_det(1, sub_bands, f.dmle);
+        d = random_det(1, sub_bands);
         d.read_error = 1;
         d.format_error = (b == 1);
         d.doppler = b ? 7'd100 : 7'd27;
@@ -1195,20 +1197,20 @@ module tb_pcw;
       f.dmle = dmle;
       for (int k = 0; k < 12; k++) begin
         det_t d;
-        d = random_det(0, f.sub_bands, 0);
+        d = random_det(0, f.sub_bands);
         d.read_error = (k >= 10);
         d.format_error = (k == 11);
         case (k)
-          0: d = set_dmle(d, dmle, 5, 0, N_EL_STEER - 2, 8'd0, 0);
-          1: d = set_dmle(d, dmle, 5, 31, 31, 8'd0, 0);
-          2: d = set_dmle(d, dmle, 9, 40, 10, 8'd0, 0);
-          3: d = set_dmle(d, dmle, 0, 0, 0, 8'h80, 0);
-          4: d = set_dmle(d, dmle, 3, N_EL_STEER - 3, 0, 8'h7F, 0);
-          5: d = set_dmle(d, dmle, 1, 30, 0, 8'h00, 0);
-          6: d = set_dmle(d, dmle, 4, 17, 0, 8'h55, 0);
-          7: d = set_dmle(d, dmle, 4, 17, 0, 8'h55, 1);
-          8: d = set_dmle(d, dmle, 2, 45, 0, 8'hC3, 0);
-          default: d = set_dmle(d, dmle, 7, 3, 50, 8'h11, 0);
+          0: d = set_dmle(d, 5, 0, N_EL_STEER - 2, 8'd0, 0);
+          1: d = set_dmle(d, 5, 31, 31, 8'd0, 0);
+          2: d = set_dmle(d, 9, 40, 10, 8'd0, 0);
+          3: d = set_dmle(d, 0, 0, 0, 8'h80, 0);
+          4: d = set_dmle(d, 3, N_EL_STEER - 3, 0, 8'h7F, 0);
+          5: d = set_dmle(d, 1, 30, 0, 8'h00, 0);
+          6: d = set_dmle(d, 4, 17, 0, 8'h55, 0);
+          7: d = set_dmle(d, 4, 17, 0, 8'h55, 1);
+          8: d = set_dmle(d, 2, 45, 0, 8'hC3, 0);
+          default: d = set_dmle(d, 7, 3, 50, 8'h11, 0);
         endcase
         f.dets.push_back(d);
       end
