@@ -270,6 +270,35 @@ target.
      - interface, MIMO mode and Registers
      - ``test-ctrl``, ``top-ddm_geometry``
      -
+   * - ``DMLE_CTRL`` and the three elevation thresholds in the register block:
+       reset values, fields, byte strobes, writes refused while armed, a commit
+       of every ``LEN`` with ``ENABLE`` set and clear, the set of each frame at
+       its admission with two frames of different settings in flight, a commit
+       in an admission cycle
+     - interface, Elevation DML, Configuration and Registers
+     - ``test-ctrl``
+     -
+   * - ``TBL_SEL`` table ID in bits 3:0, tables 7 and 8 refused without
+       ``ANGLE_HOLD``, while an angle stage runs and past their last word,
+       accepted under the hold with the stage idle and with frames waiting for
+       it, the word on the table port
+     - interface, Tables
+     - ``test-ctrl``
+     -
+   * - ``el_elem`` carries the 72 elements of ``dml_elem`` in TDM, DDM, 16-bit
+       and BFP frames, with read and format errors, with ``el_elem`` stalled
+       alone down to 1% readiness, across a reset and in the frame after it
+     - datapath, Snapshot fetch and calibration
+     - ``test-snap``
+     -
+   * - Elevation result taken with its meta entry in list order, record fields
+       ``el_count`` to ``el_index2`` for one target, both grid edges and pairs,
+       zero for a failed snapshot or a frame with the feature off, ``el_pairs``
+       and summary flag 10, stalls on the elevation results alone, reset in
+       traffic
+     - interface, Descriptor ring; datapath, Point-cloud writer
+     - ``test-pcw``
+     -
    * - Mode of each frame at its admission, DDM frames of every ``M`` from 2 to
        12, ``N_ddm`` of 1 and ``M - 1``, ``N_l`` below 128, both formats over
        random cube buffers, both cubes compared
