@@ -27,6 +27,11 @@ element ``64 + k``, ``y_k = I_k + j Q_k``. Only ``k < L`` is used, and elements
 entry ``w`` and DDM exponent ``e_d`` are the fields of the element with
 ``last``.
 
+The unit takes the frame's context at the start of the angle stage, and the
+first element of the frame comes after that cycle. The next frame's angle stage
+starts only after the writer has taken every result of the frame, so the unit
+works on one frame at a time.
+
 A detection is computed when the frame has ``DMLE_CTRL.ENABLE`` set and its
 ``read_error`` is 0. Any other detection is skipped: its result is zero. Every
 detection, computed or skipped, gives exactly one result, and results leave in
