@@ -270,6 +270,35 @@ target.
      - interface, MIMO mode and Registers
      - ``test-ctrl``, ``top-ddm_geometry``
      -
+   * - ``DMLE_CTRL`` and the three elevation thresholds in the register block:
+       reset values, fields, byte strobes, writes refused while armed, a commit
+       of every ``LEN`` with ``ENABLE`` set and clear, the set of each frame at
+       its admission with two frames of different settings in flight, a commit
+       in an admission cycle
+     - interface, Elevation DML, Configuration and Registers
+     - ``test-ctrl``
+     -
+   * - ``TBL_SEL`` table ID in bits 3:0, tables 7 and 8 refused without
+       ``ANGLE_HOLD``, while an angle stage runs and past their last word,
+       accepted under the hold with the stage idle and with frames waiting for
+       it, the word on the table port
+     - interface, Tables
+     - ``test-ctrl``
+     -
+   * - ``el_elem`` carries the 72 elements of ``dml_elem`` in TDM, DDM, 16-bit
+       and BFP frames, with read and format errors, with ``el_elem`` stalled
+       alone down to 1% readiness, across a reset and in the frame after it
+     - datapath, Snapshot fetch and calibration
+     - ``test-snap``
+     -
+   * - Elevation result taken with its meta entry in list order, record fields
+       ``el_count`` to ``el_index2`` for one target, both grid edges and pairs,
+       zero for a failed snapshot or a frame with the feature off, ``el_pairs``
+       and summary flag 10, stalls on the elevation results alone, reset in
+       traffic
+     - interface, Descriptor ring; datapath, Point-cloud writer
+     - ``test-pcw``
+     -
    * - Mode of each frame at its admission, DDM frames of every ``M`` from 2 to
        12, ``N_ddm`` of 1 and ``M - 1``, ``N_l`` below 128, both formats over
        random cube buffers, both cubes compared
@@ -322,4 +351,56 @@ target.
    * - ``rst_n`` alone in a DDM frame, list overflow in a DDM frame
      - interface, Resets
      - ``top-resets_ddm``, ``top-overflow_ddm`` (not CI)
+     -
+   * - ``DMLE_CTRL``, ``DMLE_TAU1``, ``DMLE_TAU_NOISE`` and ``DMLE_TAU2``:
+       reset values, fields, byte strobes, writes refused while armed, commits
+       with ``ENABLE`` set and ``LEN`` of 0, 2, 9 and 15 refused, ``LEN`` of 3
+       to 8 accepted, ``LEN`` not checked with ``ENABLE`` clear
+     - interface, Elevation DML and Registers
+     - ``top-dmle_lengths``
+     -
+   * - Setting of each frame at its admission, records and summary of frames
+       with the feature off equal to those of a block without it
+     - interface, Elevation DML
+     - ``top-dmle_switch``, ``top-dmle_lengths``, every older top-level test
+     - ``mrs_dmle_cover.dmle_admitted_on``, ``dmle_admitted_off``
+   * - Elevation DML of every detection in 16-bit TDM, BFP and DDM frames:
+       single targets with their refinement, targets beyond the grid edge,
+       pairs of a bridge over a car and of a target and its mirror image,
+       record fields, ``el_pairs`` and summary flag 10
+     - datapath, Elevation DML; interface, Descriptor ring
+     - ``top-dmle_frames`` (each record against the model and against the
+       rules of the fields), ``test-dmle``
+     - ``mrs_dmle_cover.el_count_1``, ``el_count_2``, ``el_edge``
+   * - Every element count ``L`` from 3 to 8, each with its table 8 loaded under
+       ``ANGLE_HOLD`` while the block is idle
+     - interface, Elevation DML and Tables
+     - ``top-dmle_lengths``
+     - ``mrs_dmle_cover.dmle_len_3`` to ``dmle_len_8``
+   * - Writes to tables 7 and 8 refused while an angle stage holds detections,
+       with and without ``ANGLE_HOLD``, leaving ``TBL_INDEX`` as it was
+     - interface, Tables and Meeting points
+     - ``top-dmle_lengths``
+     -
+   * - Frames with the feature on and off in flight together in both orders and
+       both formats, with an angle stage overlapping the acquisition and the
+       Doppler stage of a frame in the other setting
+     - interface, Elevation DML and Sequencing
+     - ``top-dmle_switch``
+     - ``mrs_dmle_cover.dmle_change_in_flight``
+   * - Snapshot read error and BFP snapshot format error in a frame with the
+       feature on: record flagged, elevation fields zero, the detection skipped
+       between computed ones and the records after it right
+     - interface, Errors; datapath, Elevation DML
+     - ``top-dmle_errors``
+     - ``mrs_dmle_cover.skipped_between_computed``
+   * - ``rst_n`` alone in a frame with the feature on
+     - interface, Resets
+     - ``top-resets_dmle``
+     -
+   * - Frame latency with the feature on, in the 16-bit and BFP formats, in
+       DDM and at the request cap
+     - interface, Elevation DML
+     - ``latency-dmle``, ``latency-dmle-bfp``, ``latency-dmle-ddm``,
+       ``latency-cap-dmle`` (not CI)
      -

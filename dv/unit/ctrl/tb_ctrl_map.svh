@@ -85,6 +85,16 @@ localparam int unsigned PAIR_WORDS_EXP = 65536;
 localparam int unsigned EL_DIRECTION_WORDS_EXP = 1024;
 localparam int unsigned EL_PAIR_WORDS_EXP = 4096;
 
+// Elevation DML control fields and element count limits
+localparam int DMLE_ENABLE = 0;
+localparam int DMLE_LEN_LSB = 8;
+localparam int DMLE_LEN_MIN = 3;
+localparam int DMLE_LEN_MAX = 8;
+localparam logic [31:0] DMLE_CTRL_RESET_EXP = 32'h0800;
+localparam logic [31:0] DMLE_TAU1_RESET_EXP = 32'd1311;
+localparam logic [31:0] DMLE_TAU_NOISE_RESET_EXP = 32'd304;
+localparam logic [31:0] DMLE_TAU2_RESET_EXP = 32'd16384;
+
 // Reset values of the tuning registers whose values the datapath sets
 localparam logic [31:0] TAU1_RESET_EXP = 32'd1311;
 localparam logic [31:0] TAU_NOISE_RESET_EXP = 32'd342;
@@ -214,19 +224,19 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
           end
           A_DMLE_CTRL: begin
             info.mask  = 32'hF01;
-            info.reset = 32'h0800;
+            info.reset = DMLE_CTRL_RESET_EXP;
           end
           A_DMLE_TAU1: begin
             info.mask  = 32'hFFFF;
-            info.reset = 32'd1311;
+            info.reset = DMLE_TAU1_RESET_EXP;
           end
           A_DMLE_TAU_NOISE: begin
             info.mask  = 32'hFFFF;
-            info.reset = 32'd304;
+            info.reset = DMLE_TAU_NOISE_RESET_EXP;
           end
           A_DMLE_TAU2: begin
             info.mask  = 32'hFFFF;
-            info.reset = 32'd16384;
+            info.reset = DMLE_TAU2_RESET_EXP;
           end
           default: info.mask = 32'hFF;
         endcase
@@ -252,6 +262,11 @@ function automatic int table_words_exp(input int id);
     8: return EL_PAIR_WORDS_EXP;
     default: return 0;
   endcase
+endfunction
+
+// Tables with one copy, written only under ANGLE_HOLD with the angle stage idle
+function automatic bit large_table(input int id);
+  return id >= 5 && id <= 8;
 endfunction
 
 function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
