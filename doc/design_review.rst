@@ -159,3 +159,35 @@ rows were fixed in the specification before design work.
      - high
      - The noise per channel of a DDM row is N x 2^(-2e) / 16. The factor 2^(-2e) is applied in the residual test and the beam SNR, the channel count stays in ``DML_TAU_NOISE`` (4,104 for a DDM frame), and the model does the same.
      - ``dml-pair-ddm``, ``test-dml``, ``top-ddm_geometry``
+
+Elevation DML
+-------------
+
+The change that adds elevation DML was reviewed in the same way, with a
+double-precision DML of an 8-element column, and the three rows were fixed in
+the specification before design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R23
+     - A detection whose snapshot read failed, or the first detection of a frame with the feature off, got its zero result at once. A computed detection's result is ready about 350 cycles after it arrives, so a skipped detection 256 cycles behind it left first, and the writer gave record i a zero elevation and record i + 1 the pair of i, with no flag. The unit was also left out of the angle stage's done and idle conditions.
+     - high
+     - A skipped detection's zero result leaves the unit behind the results of every detection before it. The angle stage is done, and idle for table writes, only after the writer has taken the unit's last result.
+     - ``test-dmle`` (read errors right after computed detections, frames with the feature off and on in both orders, output stalls), ``top-dmle_errors`` (snapshot SLVERR on the detection after a computed one), ``top-dmle_switch`` (feature on, off and on with the angle stage overlapping the next acquisition), ``test-ctrl`` (table 7 and 8 writes refused while the angle stage runs)
+   * - R24
+     - A column of 6 real elements, with two words of the subarray mapped to zero-calibrated channels, kept the 8-element scale of the energy. Every single target then left a residual of about a quarter of the energy, and the ratio of the single to the pair residual was 1.01 to 1.29 for singles and 1.09 to 1.98 for pairs at 20 dB, so no threshold separated them.
+     - medium
+     - The frame context holds the populated element count L (3 to 8, others refused at commit). Only L elements are used, and the energy, the noise term and the pair table's cross terms are scaled by L.
+     - ``dmle-single`` and ``dmle-pair`` (8 elements and a 6-element non-uniform column), ``dmle-thresholds``, ``test-dmle`` (every L from 3 to 8, elements past L ignored), ``top-dmle_lengths``, ``test-ctrl`` (LEN 0, 2, 9 and 15 refused)
+   * - R25
+     - The pair table formats of DML2 put the cross term a^H b / 64 on an 8-element subarray, 8 times too small, so E' - C2 was negative in 84% of pairs at 20 dB. Neighbouring vectors of a 64-vector grid have abs(beta) = 0.975 and g = 20.2, beyond the range of DML2's gain, and 11 fraction bits of g put 2.8% to 3.1% of pair indices off.
+     - medium
+     - The elevation cross term is a^H b / L, the gain has 5 integer and 13 fraction bits (18 bits), beta keeps 16 bits with 15 fraction bits, a degenerate pair has g = 0 and never wins, and an entry is 64 bits.
+     - ``test-dmle`` (largest gain of the shipped grid, degenerate entries next to the best pair), ``dmle-model-check``, ``dmle-pair`` (98.55% and 98.15% of 2,000 pairs against double precision)

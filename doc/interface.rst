@@ -337,7 +337,8 @@ Tables are written through ``TBL_SEL``, ``TBL_INDEX`` and ``TBL_DATA``. Each wri
 to ``TBL_DATA`` writes one word at ``TBL_INDEX`` of the selected table and then
 increments ``TBL_INDEX``. Bytes whose ``PSTRB`` bit is low are written as zero.
 ``TBL_DATA`` reads as zero, and tables cannot be read back. A write with
-``TBL_INDEX`` beyond the table's last word gets PSLVERR.
+``TBL_INDEX`` beyond the table's last word, or with a table ID of 9 to 15,
+gets PSLVERR.
 
 .. list-table::
    :header-rows: 1
