@@ -51,12 +51,6 @@ def unpack(word):
             "edge": word & 1}
 
 
-def describe(word):
-    r = unpack(word)
-    return (f"count {r['count']} index {r['index']} frac {r['frac']} index2 {r['index2']} "
-            f"edge {r['edge']}")
-
-
 class Model:
     """Elevation DML of the reference model, through ctypes"""
 
@@ -597,7 +591,7 @@ def group_column(b):
     announce(b, "column")
     geom = tables.dmle_geometry("column6")
     grid = tables.grid()
-    b.frame(length=geom.length, tau_noise=tables.tau_noise(geom.length, multiple=3.0),
+    b.frame(length=geom.length, tau_noise=tables.tau_noise(geom.length),
             direction=tables.direction_words(geom), pair=tables.pair_words(geom))
     for _ in range(12):
         level = amplitude(b.rng, 8, 18)
