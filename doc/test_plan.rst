@@ -215,6 +215,21 @@ target.
      - datapath, DML; interface, Frame summary
      - ``test-dml``, ``top-stall``
      - ``mrs_dml_cover.dml2_request_cap_reached``
+   * - Elevation DML against the model: single targets on vectors 0 to 63 and
+       past both edges, pairs at every offset from rows below and above 32,
+       every ``L`` from 3 to 8 with full-scale elements past ``L``, tied powers
+       and costs, the largest shipped ``g`` and ``g`` = 0 beside and on the best
+       pair, full-scale, few-LSB and zero elements, DDM exponents -16 and 5
+     - datapath, Elevation DML
+     - ``test-dmle``
+     -
+   * - Elevation DML skipped detections (feature off, read error on any
+       element) between computed ones, slot switch at each start, output
+       stalls, ``rst_n`` in mid-traffic and a frame in the first cycle after
+       it, and one computed detection per 256 cycles at full rate
+     - datapath, Elevation DML; interface, Elevation DML
+     - ``test-dmle``
+     -
    * - BFP encoder and decoder: every scale boundary, rounding ties, -32,768,
        zero blocks, peaks just above 32 and just below 64 steps, exponents above
        9 and reserved bits on read, one to 16 lanes, stalls and reset
