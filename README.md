@@ -155,6 +155,7 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Two-target decision and indices, DDM pairs 0.7 beamwidths apart at 20 dB (model) | DDM, both | at least 98% of 2,000 | M = 12, N_ddm = 11: 99.50% (16-bit), 98.95% (BFP); M = 5, N_ddm = 4: 99.75%, 99.05%; hypothesis requested in 100%, double precision decides two in 100% | `dml-pair-ddm` |
 | Rotation q0 equal to the true one, single targets at 10 dB per demultiplexed channel over the whole unambiguous range (model) | DDM, both | at least 99% | 100% of 2,000 at M = 12, N_ddm = 11 and at a small M, in both formats, full Doppler index right in every case | `ddm-rotation` |
 | Demultiplexer cycles per detection, M = 12, memory latency 80 to 120 | DDM, both | at most 256 | 159 (TDM snapshots unchanged at 72) | `test-snap` |
+| Elevation DML cycles per detection, 24 computed detections back to back, no stalls | all | at most 256 | 256.0 | `test-dmle` |
 | Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | 16-bit | at most 5,000,000 cycles | 3,197,609 cycles, 4,096 records bit-exact | `latency` |
 | The same frame | BFP | at most 5,000,000 cycles | 3,197,775 cycles, 4,096 records bit-exact | `latency-bfp` |
 | Frame latency at the request cap, full-size frame, 7,977 candidates with 4,096 kept, all wanting two targets and 2,048 requested, memory latency 80 to 120 | 16-bit | at most 5,000,000 cycles | 4,505,204 cycles, 4,096 records and the summary bit-exact | `latency-cap` |
