@@ -8,7 +8,7 @@
     logic [15:0] tau2;
   } dmle_set_t;
 
-  // Last word seen on the table port
+  // Record the last word on the table port
   bit          tbl_seen = 0;
   logic [TBL_ID_W-1:0] tbl_seen_id;
   logic [15:0] tbl_seen_index;
@@ -63,7 +63,7 @@
     apb_expect(A_DMLE_TAU2, 32'(set.tau2));
   endtask
 
-  // Context that frame n took at its admission
+  // Check the set that frame n took at its admission
   task automatic expect_dmle_context(input int n, input dmle_set_t set);
     if (!dmle_matches(f_ctx[n], set)) begin
       fail($sformatf(
@@ -80,7 +80,7 @@
     end
   endtask
 
-  // Context of a slot as the units read it now
+  // Check a slot context as the units read it now
   task automatic expect_dmle_slot(input int slot, input dmle_set_t set, input string when);
     if (!dmle_matches(cfg.ctx[slot], set)) begin
       fail($sformatf(
@@ -106,7 +106,7 @@
     apb_expect(A_DMLE_TAU2, 32'd16384);
   endtask
 
-  // DMLE_CTRL fields, byte strobes of all four and the armed rule
+  // Check the fields, the byte strobes and the armed rule
   task automatic step_dmle_registers();
     logic [15:0] taus[3] = '{A_DMLE_TAU1, A_DMLE_TAU_NOISE, A_DMLE_TAU2};
     dmle_set_t   set;
@@ -114,7 +114,7 @@
     disarm();
     wait_idle(5000);
 
-    // ENABLE in byte 0, LEN in byte 1, nothing else
+    // Check ENABLE in byte 0 and LEN in byte 1
     apb_write(A_DMLE_CTRL, 32'h0, 4'hF, 0);
     apb_expect(A_DMLE_CTRL, 32'h0);
     apb_write(A_DMLE_CTRL, 32'hFFFF_FFFF, 4'h1, 0);
@@ -130,7 +130,7 @@
     apb_write(A_DMLE_CTRL, 32'h0000_0300, 4'h0, 0);
     apb_expect(A_DMLE_CTRL, 32'h001);
 
-    // Thresholds are 16 bits in bytes 0 and 1
+    // Check the 16-bit thresholds in bytes 0 and 1
     foreach (taus[i]) begin
       apb_write(taus[i], 32'hFFFF_FFFF, 4'hF, 0);
       apb_expect(taus[i], 32'hFFFF);
@@ -165,7 +165,7 @@
     wait_idle(5000);
   endtask
 
-  // Every LEN with ENABLE on and off, each accepted set taken by one frame
+  // Commit every LEN with ENABLE on and off, and run one frame after each commit
   task automatic step_dmle_commit_check();
     int accepted = 0;
     int refused = 0;
@@ -195,7 +195,7 @@
     $display("   %0d commits accepted, %0d refused", accepted, refused);
     if (accepted != 16 + 6 || refused != 10) fail("commit check counts differ from the limits");
 
-    // The element count is judged with the geometry, and either refuses
+    // Refuse a bad geometry or a bad element count, in TDM and in DDM
     write_geometry(0, 4, 8, 8);
     write_dmle_set(random_dmle_set(1, 8));
     apb_write(A_CTRL, 32'h1, 4'hF, 1);
@@ -211,7 +211,7 @@
     apb_write(A_MIMO_MODE, 32'h0, 4'hF, 0);
   endtask
 
-  // Frames with different settings in flight together, and a commit in an admission cycle
+  // Run frames with different sets in flight, then commit in an admission cycle
   task automatic step_dmle_contexts();
     int        first;
     dmle_set_t set_a = random_dmle_set(1, 3);
@@ -303,7 +303,7 @@
     apb_expect(A_TBL_INDEX, 32'(index + 1));
   endtask
 
-  // Tables 7 and 8 follow the large-table rule
+  // Check tables 7 and 8 against the large-table rule
   task automatic step_dmle_tables();
     logic [31:0] rdata;
     $display("-- TBL_SEL table ID in bits 3:0");
@@ -354,7 +354,7 @@
         tbl_seen_data !== 32'h00AD_00EF)
       fail($sformatf("table 8 word with strobes 0x5 wrote 0x%08h", tbl_seen_data));
 
-    // IDs past the last table have no words
+    // Refuse IDs past the last table
     table_burst(9, 0, 0, 1, 1);
     table_burst(15, 1, 0, 1, 1);
 
@@ -380,7 +380,7 @@
     apb_read(A_STATUS, rdata, 0);
     if (rdata[5] !== 1'b1) fail("ANGLE_BUSY low while the stage runs");
 
-    // Accepted again once the stage is done under the hold
+    // Accept again once the stage is done under the hold
     while (st_busy[ANGLE]) @(negedge clk);
     wait_cycles(2);
     table_burst(8, 0, 7, 1, 0);

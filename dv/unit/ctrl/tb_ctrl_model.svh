@@ -157,7 +157,7 @@
            (ns % 2 == 0 && ns >= 2 && ns <= 256) && (nr % 2 == 0 && nr >= 2 && nr <= 256) && ddm_ok;
   endfunction
 
-  // Elevation element count, checked only with ENABLE set
+  // Check the elevation element count, only with ENABLE set
   function automatic bit elevation_ok();
     bit enable = reg_value(A_DMLE_CTRL) [DMLE_ENABLE];
     int len = reg_value(A_DMLE_CTRL) [DMLE_LEN_LSB+:EL_LEN_W];
