@@ -51,12 +51,6 @@ def unpack(word):
             "edge": word & 1}
 
 
-def describe(word):
-    r = unpack(word)
-    return (f"count {r['count']} index {r['index']} frac {r['frac']} index2 {r['index2']} "
-            f"edge {r['edge']}")
-
-
 class Model:
     """Elevation DML of the reference model, through ctypes"""
 
@@ -534,6 +528,18 @@ def group_skipped(b):
         b.scene("feature on, single", [(b.rng.uniform(grid[1], grid[62]), level)],
                 level * level / 100)
 
+    # Runs of skipped detections behind computed ones
+    computed("computed before a run of read errors")
+    for n in range(16):
+        b.random_detection(f"read error {n} of a run of 16", errors=(71,))
+    computed("computed after a run of read errors")
+    for n in range(8):
+        computed(f"alternating, computed {n}")
+        b.random_detection(f"alternating, read error {n}", errors=(int(b.rng.integers(0, 72)),))
+    b.frame(enable=0, length=8)
+    for n in range(20):
+        computed(f"feature off, long frame, detection {n}")
+
 
 def group_rate(b):
     announce(b, "rate")
@@ -551,6 +557,56 @@ def group_rate(b):
                     level * level / 100)
 
 
+def group_random(b):
+    """Random frames: L, thresholds, levels, noise, DDM exponents and read errors"""
+    announce(b, "random")
+    grid = tables.grid()
+    thresholds = (0, 1, 0xFFFF)
+    for _ in range(b.cases["random_frames"]):
+        length = int(b.rng.integers(tables.LEN_MIN, N_ELEM + 1))
+        pick = [int(b.rng.choice(thresholds)) if b.rng.random() < 0.3 else None
+                for _ in range(3)]
+        b.frame(length=length, tau1=pick[0], tau_noise=pick[1], tau2=pick[2])
+        geom = b.geom(length)
+        for _ in range(b.cases["random_detections"]):
+            level = amplitude(b.rng, 1, 19)
+            snr = 10.0 ** b.rng.uniform(0, 4)
+            ddm_exp = int(b.rng.integers(-16, 6)) if b.rng.random() < 0.3 else 0
+            channels = 16 if ddm_exp else 192
+            errors = (int(b.rng.integers(0, ELEMS)),) if b.rng.random() < 0.1 else ()
+            u = b.rng.uniform(grid[0] - 0.05, grid[63] + 0.05)
+            if b.rng.random() < 0.5:
+                b.scene(f"L {length}, single at u {u:.4f}", [(u, level * phase(b.rng))],
+                        level * level / snr, ddm_exp=ddm_exp, channels=channels, errors=errors)
+            else:
+                sep = b.rng.uniform(0.3, 3.0) * tables.beamwidth(geom)
+                ratio = 10.0 ** b.rng.uniform(-1, 0)
+                b.scene(f"L {length}, pair at u {u:.4f} and {u + sep:.4f}",
+                        [(u, level * phase(b.rng)), (u + sep, ratio * level * phase(b.rng))],
+                        level * level / snr, ddm_exp=ddm_exp, channels=channels, errors=errors)
+
+
+def group_column(b):
+    """The shipped 6-element column with a gap, and its own tables"""
+    announce(b, "column")
+    geom = tables.dmle_geometry("column6")
+    grid = tables.grid()
+    b.frame(length=geom.length, tau_noise=tables.tau_noise(geom.length),
+            direction=tables.direction_words(geom), pair=tables.pair_words(geom))
+    for _ in range(12):
+        level = amplitude(b.rng, 8, 18)
+        u = b.rng.uniform(grid[1], grid[62])
+        x = tables.elements(geom, [(u, level * phase(b.rng))], level * level / 100, b.rng)
+        part_i, part_q = tables.quantize(x)
+        b.detection(f"single at u {u:.4f}", part_i, part_q, b.noise_word(level * level / 100))
+        sep = tables.beamwidth(geom)
+        x = tables.elements(geom, [(u, level), (u + sep, level * phase(b.rng))],
+                            level * level / 1000, b.rng)
+        part_i, part_q = tables.quantize(x)
+        b.detection(f"pair at u {u:.4f}, one beamwidth", part_i, part_q,
+                    b.noise_word(level * level / 1000))
+
+
 GROUPS = {
     "start": group_start,
     "single": group_single,
@@ -562,6 +618,8 @@ GROUPS = {
     "gain": group_gain,
     "scale": group_scale,
     "ddm": group_ddm,
+    "column": group_column,
+    "random": group_random,
 }
 
 
