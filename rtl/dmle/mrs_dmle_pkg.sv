@@ -33,8 +33,7 @@ package mrs_dmle_pkg;
   localparam int unsigned EL_GAIN_FRAC = 13;
   localparam int unsigned EL_ENTRY_W = 64;
 
-  // Tables as written through TBL_DATA
-  localparam int unsigned EL_DIR_WORDS = N_EL_STEER * DIR_PLANES;
+  // Words of table 8 as written through TBL_DATA
   localparam int unsigned EL_PAIR_WORDS = 2 * EL_PAIR_ENTRIES;
 
   typedef struct packed {
