@@ -8,9 +8,9 @@ FORMAL_SMALL_PKG := $(FORMAL_BUILD)/small/mrs_pkg.sv
 FORMAL_JOBS := fifo:depth1 fifo:depth3 fifo:depth4 fifo:depth16 \
                div:n8_d4_q4 div:n10_d6_q4 div:n6_d6_q6 \
                snap:full guard:prove ring:prove select:prove cfar:bmc bfp:prove \
-               pick:m4 row:prove
+               pick:m4 row:prove esched:prove
 
-.PHONY: formal formal-row
+.PHONY: formal formal-row formal-esched
 
 formal: $(FORMAL_SMALL_PKG)
 	@echo "== formal: $(words $(FORMAL_JOBS)) jobs"
@@ -20,6 +20,11 @@ formal: $(FORMAL_SMALL_PKG)
 formal-row:
 	@echo "== formal: row exponent proof"
 	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) row:prove
+
+# Elevation pair schedule proof alone
+formal-esched:
+	@echo "== formal: elevation pair schedule proof"
+	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) esched:prove
 
 formal-sim: $(FORMAL_SMALL_PKG)
 
