@@ -1585,8 +1585,8 @@ void refused_table_writes(Testbench &tb) {
 }
 
 // Commits of the element count, then one frame of each count from 3 to 8 with
-// table 8 for that count loaded under ANGLE_HOLD between frames, and a frame
-// with the feature off and LEN 15, which is not checked
+// table 8 for that count loaded under ANGLE_HOLD between frames, and last a
+// commit with the feature off and LEN 15, which is not checked
 void test_dmle_lengths(Testbench &tb, const Scene &scene) {
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
   dmle_register_checks(tb);
@@ -1613,6 +1613,10 @@ void test_dmle_lengths(Testbench &tb, const Scene &scene) {
   }
   wait_frames(tb, frames, 20000000);
   drain_ring(tb);
+
+  tb.write_config(scene.configs.at(frames));
+  tb.commit(0);
+  check(tb, tb.apb_read(MRS_REG_STATUS, 0) & 2, "commit with ENABLE 0 and LEN 15 armed the set");
 
   ElevationTally total;
   for (uint32_t k = 0; k < frames; k++) {
