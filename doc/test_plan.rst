@@ -365,7 +365,7 @@ target.
      - interface, Errors; datapath, Elevation DML
      - ``top-dmle_errors``
      - ``mrs_dmle_cover.skipped_between_computed``
-   * - ``rst_n`` alone in a frame with the feature on
+   * - ``rst_n`` alone during the angle stage of a frame with the feature on
      - interface, Resets
      - ``top-resets_dmle``
      -

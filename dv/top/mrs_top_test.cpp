@@ -632,13 +632,15 @@ void test_resets(Testbench &tb, const Scene &scene) {
     const char *name;
     bool block, axi;
     uint32_t delay;
+    bool in_angle;
   };
   const Case cases[] = {{"rst_n during acquisition", true, false, 30000},
                         {"axi_rst_n alone during acquisition", false, true, 30000},
                         {"axi_rst_n alone", false, true, 0},
                         {"both resets, ring writes in flight", true, true, 1},
                         {"rst_n during the later stages", true, false, 0},
-                        {"rst_n with ring writes in flight", true, false, 1}};
+                        {"rst_n with ring writes in flight", true, false, 1},
+                        {"rst_n during an angle stage", true, false, 0, true}};
   bool first = true;
   for (uint32_t index : reset_list) {
     if (index >= sizeof cases / sizeof cases[0]) {
@@ -653,7 +655,12 @@ void test_resets(Testbench &tb, const Scene &scene) {
     first = false;
     stream_frame(tb, scene, 0);
     stream_frame(tb, scene, 1);
-    if (item.delay > 1) {
+    if (item.in_angle) {
+      tb.run_until([&] { return tb.apb_read(MRS_REG_STATUS) & (1u << 5); }, 20000000,
+                   "angle stage running");
+      tb.run(std::uniform_int_distribution<uint32_t>(0, 300)(tb.rng()));
+      check(tb, tb.apb_read(MRS_REG_STATUS, 0) & (1u << 5), "angle stage still running at the reset");
+    } else if (item.delay > 1) {
       tb.run(item.delay);
     } else if (item.delay == 1) {
       const uint32_t done = tb.frames_done();

@@ -239,7 +239,7 @@ TOP_ARGS_dmle_frames  := +cube_check=1 +random_fill=1
 TOP_ARGS_dmle_switch  := +random_fill=1
 TOP_ARGS_dmle_errors  := +random_fill=1
 TOP_ARGS_dmle_lengths :=
-TOP_ARGS_resets_dmle  := +reset_list=0,4
+TOP_ARGS_resets_dmle  := +reset_list=6
 
 .PHONY: $(addprefix top-,$(TOP_DMLE_CI_TESTS))
 
