@@ -229,8 +229,9 @@ top-latency_cap_ddm latency-cap-ddm: top-build $(TOP_SCENES)/latency_cap_ddm/sce
 	$(call top_run,latency_cap_ddm,latency_cap_ddm,+watchdog=2000000 +progress=1000000)
 
 # Elevation DML. The frames of these cases are small, so CFAR's noise estimate
-# carries the leakage of their own targets, and the frame cases give
-# DMLE_TAU_NOISE below the value of the formula, as they do for DML_TAU_NOISE
+# carries the leakage of their own targets, and the frames and errors cases
+# give DMLE_TAU_NOISE below the value of the formula, as older cases do for
+# DML_TAU_NOISE
 TOP_DMLE_CI_TESTS := dmle_frames dmle_switch dmle_errors dmle_lengths resets_dmle
 TOP_CI_TESTS      += $(TOP_DMLE_CI_TESTS)
 TOP_TESTS         += $(addprefix top-,$(TOP_DMLE_CI_TESTS))
