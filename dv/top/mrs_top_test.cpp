@@ -632,13 +632,15 @@ void test_resets(Testbench &tb, const Scene &scene) {
     const char *name;
     bool block, axi;
     uint32_t delay;
+    bool in_angle;
   };
   const Case cases[] = {{"rst_n during acquisition", true, false, 30000},
                         {"axi_rst_n alone during acquisition", false, true, 30000},
                         {"axi_rst_n alone", false, true, 0},
                         {"both resets, ring writes in flight", true, true, 1},
                         {"rst_n during the later stages", true, false, 0},
-                        {"rst_n with ring writes in flight", true, false, 1}};
+                        {"rst_n with ring writes in flight", true, false, 1},
+                        {"rst_n during an angle stage", true, false, 0, true}};
   bool first = true;
   for (uint32_t index : reset_list) {
     if (index >= sizeof cases / sizeof cases[0]) {
@@ -653,7 +655,12 @@ void test_resets(Testbench &tb, const Scene &scene) {
     first = false;
     stream_frame(tb, scene, 0);
     stream_frame(tb, scene, 1);
-    if (item.delay > 1) {
+    if (item.in_angle) {
+      tb.run_until([&] { return tb.apb_read(MRS_REG_STATUS) & (1u << 5); }, 20000000,
+                   "angle stage running");
+      tb.run(std::uniform_int_distribution<uint32_t>(0, 300)(tb.rng()));
+      check(tb, tb.apb_read(MRS_REG_STATUS, 0) & (1u << 5), "angle stage still running at the reset");
+    } else if (item.delay > 1) {
       tb.run(item.delay);
     } else if (item.delay == 1) {
       const uint32_t done = tb.frames_done();
@@ -1585,8 +1592,8 @@ void refused_table_writes(Testbench &tb) {
 }
 
 // Commits of the element count, then one frame of each count from 3 to 8 with
-// table 8 for that count loaded under ANGLE_HOLD between frames, and a frame
-// with the feature off and LEN 15, which is not checked
+// table 8 for that count loaded under ANGLE_HOLD between frames, and last a
+// commit with the feature off and LEN 15, which is not checked
 void test_dmle_lengths(Testbench &tb, const Scene &scene) {
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
   dmle_register_checks(tb);
@@ -1613,6 +1620,10 @@ void test_dmle_lengths(Testbench &tb, const Scene &scene) {
   }
   wait_frames(tb, frames, 20000000);
   drain_ring(tb);
+
+  tb.write_config(scene.configs.at(frames));
+  tb.commit(0);
+  check(tb, tb.apb_read(MRS_REG_STATUS, 0) & 2, "commit with ENABLE 0 and LEN 15 armed the set");
 
   ElevationTally total;
   for (uint32_t k = 0; k < frames; k++) {
