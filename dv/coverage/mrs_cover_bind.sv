@@ -125,3 +125,10 @@ bind mrs_ctrl_seq mrs_ctrl_cover u_cover (
   .acquiring  (acq_busy),
   .angle_busy (angle_busy_q)
 );
+
+bind mrs_dmle_pairs mrs_dmle_pairs_cover u_dmle_pairs_cover (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .lane_ctl  (ctl_chain),
+  .lane_entry(tab_data)
+);

@@ -16,7 +16,6 @@ bind mrs_dmle_pairs mrs_dmle_pairs_chk u_pairs_chk (
   .best_valid (best_valid),
   .run        (u_sched.run),
   .lane_ctl   (ctl_chain),
-  .lane_entry (tab_data),
   .tab_en     (tab_en),
   .tab_wr     (u_pairtab.wr_q && u_pairtab.wr_odd),
   .tab_wr_bank(u_pairtab.wr_lane),

@@ -19,7 +19,6 @@ module mrs_dmle_pairs_chk
   input logic                                           best_valid,
   input logic                                           run,
   input mrs_dmle_ctl_t                                  lane_ctl   [EL_LANES],
-  input mrs_dmle_pair_t [ EL_LANES-1:0]                 lane_entry,
   input logic           [ EL_LANES-1:0]                 tab_en,
   input logic                                           tab_wr,
   input logic           [EL_LANE_W-1:0]                 tab_wr_bank,
@@ -158,15 +157,5 @@ module mrs_dmle_pairs_chk
   a_table_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     tbl_wr && (tbl_id == TBL_EL_PAIR) |-> !run && (outstanding == '0));
-
-  // A degenerate entry (g = 0) read by a lane for a pair
-  logic [EL_LANES-1:0] degenerate;
-
-  for (genvar k = 0; k < EL_LANES; k++) begin : g_degenerate
-    assign degenerate[k] = lane_ctl[k].pair && (lane_entry[k].gain == '0);
-  end
-
-  dmle_degenerate_pair_read :
-  cover property (@(posedge clk) disable iff (!rst_n) degenerate != '0);
 
 endmodule
