@@ -54,7 +54,20 @@ bind mrs_ctrl_stat mrs_ctrl_stat_chk u_stat_chk (
   .tile_format_error     (evt.tile_format_error),
   .tile_format_error_slot(evt.tile_format_error_slot),
   .snap_format_error     (evt.snap_format_error),
-  .format_errors         (counters_q[CNT_FORMAT_ERRORS]),
+  .format_errors         (counter_values[CNT_FORMAT_ERRORS]),
   .err_status            (err_q),
   .fstat_format_error    ({fstat_q[1].format_error, fstat_q[0].format_error})
+);
+
+bind mrs_ctrl_counter mrs_ctrl_counter_chk #(
+  .WIDTH(WIDTH),
+  .LOW_W(LOW_W)
+) u_counter_chk (
+  .clk     (clk),
+  .rst_n   (rst_n),
+  .first   (first),
+  .second  (second),
+  .value   (value),
+  .low_max (low_max_q),
+  .low_near(low_near_q)
 );

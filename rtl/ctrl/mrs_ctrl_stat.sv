@@ -32,19 +32,17 @@ module mrs_ctrl_stat
 );
 
   localparam logic [15:0] SAT_MAX = 16'hFFFF;
-  localparam int unsigned FORMAT_STEP_W = 2;
 
-  mrs_fstat_t                                fstat_q     [2];
-  logic       [      CNT_NUM-1:0][CNT_W-1:0] counters_q;
-  logic       [      CNT_NUM-1:0]            count;
-  logic       [FORMAT_STEP_W-1:0]            format_step;
-  logic       [        IRQ_W-1:0]            irq_q;
-  logic       [        IRQ_W-1:0]            irq_next;
-  logic       [        IRQ_W-1:0]            irq_set;
-  logic                                      irq_line_q;
-  logic       [        ERR_W-1:0]            err_q;
-  logic       [        ERR_W-1:0]            err_set;
-  logic       [         N_RX-1:0]            clip_q;
+  mrs_fstat_t                          fstat_q        [2];
+  logic       [CNT_NUM-1:0][CNT_W-1:0] counter_values;
+  logic       [CNT_RUN-1:0]            count;
+  logic       [  IRQ_W-1:0]            irq_q;
+  logic       [  IRQ_W-1:0]            irq_next;
+  logic       [  IRQ_W-1:0]            irq_set;
+  logic                                irq_line_q;
+  logic       [  ERR_W-1:0]            err_q;
+  logic       [  ERR_W-1:0]            err_set;
+  logic       [   N_RX-1:0]            clip_q;
 
   // Frame status per slot, cleared at admission, events win over the clear
   for (genvar s = 0; s < 2; s++) begin : g_fstat
@@ -105,41 +103,42 @@ module mrs_ctrl_stat
 
   // Counter events
   always_comb begin
-    count                    = '0;
-    count[CNT_FRAMES]        = admit;
-    count[CNT_ABORTS]        = evt.line_abort;
-    count[CNT_STALL]         = evt.stall;
-    count[CNT_DISCARD]       = evt.discard;
-    count[CNT_INTERFERENCE]  = evt.interference;
-    count[CNT_LINES]         = evt.line_done;
-    count[CNT_RANGE_SAT]     = evt.range_overflow;
-    count[CNT_DOPPLER_SAT]   = evt.doppler_overflow;
-    count[CNT_RING_ERRORS]   = evt.ring_write_error;
-    count[CNT_SNAP_ERRORS]   = evt.snap_read_error;
-    count[CNT_FRAMES_DONE]   = evt.frame_done;
-    count[CNT_FORMAT_ERRORS] = evt.tile_format_error || evt.snap_format_error;
+    count                   = '0;
+    count[CNT_FRAMES]       = admit;
+    count[CNT_ABORTS]       = evt.line_abort;
+    count[CNT_STALL]        = evt.stall;
+    count[CNT_DISCARD]      = evt.discard;
+    count[CNT_INTERFERENCE] = evt.interference;
+    count[CNT_LINES]        = evt.line_done;
+    count[CNT_RANGE_SAT]    = evt.range_overflow;
+    count[CNT_DOPPLER_SAT]  = evt.doppler_overflow;
+    count[CNT_RING_ERRORS]  = evt.ring_write_error;
+    count[CNT_SNAP_ERRORS]  = evt.snap_read_error;
+    count[CNT_FRAMES_DONE]  = evt.frame_done;
   end
 
   for (genvar c = 0; c < CNT_RUN; c++) begin : g_counter
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        counters_q[c] <= '0;
-      end else if (count[c]) begin
-        counters_q[c] <= counters_q[c] + 1'b1;
-      end
-    end
+    mrs_ctrl_counter #(
+      .WIDTH(CNT_W)
+    ) u_counter (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .first (count[c]),
+      .second(1'b0),
+      .value (counter_values[c])
+    );
   end
 
   // Count both format errors of a cycle, a tile and a snapshot can fail together
-  assign format_step = FORMAT_STEP_W'(evt.tile_format_error) + FORMAT_STEP_W'(evt.snap_format_error);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      counters_q[CNT_FORMAT_ERRORS] <= '0;
-    end else if (count[CNT_FORMAT_ERRORS]) begin
-      counters_q[CNT_FORMAT_ERRORS] <= counters_q[CNT_FORMAT_ERRORS] + CNT_W'(format_step);
-    end
-  end
+  mrs_ctrl_counter #(
+    .WIDTH(CNT_W)
+  ) u_format_counter (
+    .clk   (clk),
+    .rst_n (rst_n),
+    .first (evt.tile_format_error),
+    .second(evt.snap_format_error),
+    .value (counter_values[CNT_FORMAT_ERRORS])
+  );
 
   // Error status events
   always_comb begin
@@ -192,7 +191,7 @@ module mrs_ctrl_stat
   end
 
   assign fstat      = fstat_q;
-  assign counters   = counters_q;
+  assign counters   = counter_values;
   assign irq_status = irq_q;
   assign err_status = err_q;
   assign clip_flags = clip_q;
