@@ -8,7 +8,7 @@ FORMAL_SMALL_PKG := $(FORMAL_BUILD)/small/mrs_pkg.sv
 FORMAL_JOBS := fifo:depth1 fifo:depth3 fifo:depth4 fifo:depth16 \
                div:n8_d4_q4 div:n10_d6_q4 div:n6_d6_q6 \
                snap:full guard:prove ring:prove select:prove cfar:bmc bfp:prove \
-               pick:m4 row:prove esched:prove
+               pick:m4 row:prove esched:prove counter:prove counter:bmc
 
 .PHONY: formal formal-row formal-esched
 
