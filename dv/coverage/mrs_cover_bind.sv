@@ -126,9 +126,26 @@ bind mrs_ctrl_seq mrs_ctrl_cover u_cover (
   .angle_busy (angle_busy_q)
 );
 
-bind mrs_dmle_pairs mrs_dmle_pairs_cover u_dmle_pairs_cover (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .lane_ctl  (ctl_chain),
-  .lane_entry(tab_data)
+// The engine has eight lanes, one per bank of table 8
+bind mrs_dmle_pairs mrs_dmle_pairs_cover #(
+  .LANES(8)
+) u_dmle_pairs_cover (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .pair     ({ctl_chain[7].pair,
+              ctl_chain[6].pair,
+              ctl_chain[5].pair,
+              ctl_chain[4].pair,
+              ctl_chain[3].pair,
+              ctl_chain[2].pair,
+              ctl_chain[1].pair,
+              ctl_chain[0].pair}),
+  .zero_gain({tab_data[7].gain == '0,
+              tab_data[6].gain == '0,
+              tab_data[5].gain == '0,
+              tab_data[4].gain == '0,
+              tab_data[3].gain == '0,
+              tab_data[2].gain == '0,
+              tab_data[1].gain == '0,
+              tab_data[0].gain == '0})
 );

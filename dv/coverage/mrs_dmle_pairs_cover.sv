@@ -1,23 +1,16 @@
 // Elevation pair engine cover points
 
-module mrs_dmle_pairs_cover
-  import mrs_pkg::*;
-  import mrs_dmle_pkg::*;
-(
-  input logic                                 clk,
-  input logic                                 rst_n,
-  input mrs_dmle_ctl_t                        lane_ctl  [EL_LANES],
-  input mrs_dmle_pair_t [EL_LANES-1:0]        lane_entry
+module mrs_dmle_pairs_cover #(
+  parameter int unsigned LANES = 8
+) (
+  input logic             clk,
+  input logic             rst_n,
+  input logic [LANES-1:0] pair,
+  input logic [LANES-1:0] zero_gain
 );
 
-  // Flag lanes that read a degenerate entry (g = 0) for a pair
-  logic [EL_LANES-1:0] degenerate;
-
-  for (genvar k = 0; k < EL_LANES; k++) begin : g_degenerate
-    assign degenerate[k] = lane_ctl[k].pair && (lane_entry[k].gain == '0);
-  end
-
+  // A lane evaluates a pair whose table entry is degenerate (g = 0)
   dmle_degenerate_pair_read: cover property (@(posedge clk) disable iff (!rst_n)
-    degenerate != '0);
+    (pair & zero_gain) != '0);
 
 endmodule
