@@ -21,7 +21,7 @@ using mrs_tb::Testbench;
 namespace {
 
 const uint64_t kRingBase = 0x20000000;
-const uint32_t kId = 0x4D520102;
+const uint32_t kId = 0x4D520103;
 std::vector<uint32_t> reset_list;
 const uint32_t kStatusModelMask = 0x183;
 

@@ -90,7 +90,7 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_DMLE_TAU2 = reg_word('h17C);
 
   // Fixed values
-  localparam logic [31:0] BLOCK_ID = 32'h4D52_0102;
+  localparam logic [31:0] BLOCK_ID = 32'h4D52_0103;
 
   // CTRL fields
   localparam int unsigned CTRL_COMMIT = 0;
