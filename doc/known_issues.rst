@@ -98,6 +98,35 @@ changed by these results. None of these issues corrupts data or hangs the block.
        acquisition of the other. Whether it does depends on the stage times of
        its short frames, so a change of unit latencies can make the check fail
        without a fault, and the case must then be retuned.
+   * - Elevation pair figure in the BFP format and in DDM
+     - The elevation two-target decision and both indices match double
+       precision on the 16-bit snapshot in 95.25% (8-element column) and
+       93.45% (6-element column) of 2,000 pairs after the BFP encode and
+       decode, and in 88.75% in a DDM frame with the BFP format (M = 12,
+       N_ddm = 11), against 98% (``make dmle-pair-bfp``, ``make
+       dmle-pair-ddm``). The 6-element column also gives 97.55% through the
+       16-bit snapshot path of ``dmle-pair-bfp``. Two attempts were made: the
+       datapath as specified, and a NumPy copy with 17 fraction bits of beta
+       and with two more bits of the products, which moved the figures by at
+       most 0.55 points. Double precision itself, run on the BFP-decoded
+       snapshot, agrees with double precision on the 16-bit snapshot in only
+       95.60%, 94.05% and 89.40%, and the model matches double precision on
+       the snapshot it was given in 98.55%, 97.65% and 98.00%. The grid has 8
+       to 9 vectors per elevation beamwidth, so the best pairs are near-ties
+       (median gap 1.5e-4 of the cost) that the format's quantization flips.
+       Nearly all mismatches are within one index. In DDM, pairs in antiphase
+       can empty the band of a transmitter, and the demultiplexer then picks a
+       wrong rotation, in double precision as well (145 of 2,000 pairs). The
+       16-bit DDM figure is 98.00%, with no margin.
+   * - Elevation pair table writes during a detection
+     - The pair engine gives a table 8 write priority over a lane's read of
+       the same bank. The register block refuses such writes while the angle
+       stage runs, and the unit's checker asserts it, but the engine itself
+       would use the written entry in place of the one it read.
+   * - Elevation DML unit area
+     - The unit synthesizes to 166,870 cells (``make synth-unit UNIT=dmle``),
+       of which the eight pair lanes and their schedule take about 91,000,
+       and the direction table of 8,192 bits is held in flip-flops.
    * - Lines that coverage cannot count
      - Verilator places the counter of a block after its ``return``, so lines in
        functions that return from inside ``if`` or ``case`` are never counted
