@@ -222,13 +222,13 @@ target.
        pair, full-scale, few-LSB and zero elements, DDM exponents -16 and 5
      - datapath, Elevation DML
      - ``test-dmle``
-     -
+     - ``mrs_dmle_pairs_cover.dmle_degenerate_pair_read``
    * - Elevation DML skipped detections (feature off, read error on any
        element) between computed ones, slot switch at each start, output
        stalls, ``rst_n`` in mid-traffic and a frame in the first cycle after
        it, and one computed detection per 256 cycles at full rate
      - datapath, Elevation DML; interface, Elevation DML
-     - ``test-dmle``
+     - ``test-dmle``, ``formal`` (``esched``: every pair slot once per detection, banks and halves)
      -
    * - BFP encoder and decoder: every scale boundary, rounding ties, -32,768,
        zero blocks, peaks just above 32 and just below 64 steps, exponents above

@@ -5,8 +5,10 @@ cascaded 12-transmit, 16-receive TDM-MIMO or DDM-MIMO front end on an AXI4-Strea
 builds a range cube and a Doppler cube in external memory, detects targets with
 CFAR and writes a point cloud into a descriptor ring. Every detection gets a
 deterministic maximum-likelihood (DML) azimuth estimate for one or two targets
-over 256 calibrated steering vectors. The block runs on one clock and is written
-in SystemVerilog for a 600 MHz target on ASAP7.
+over 256 calibrated steering vectors, and a frame can also ask for a DML
+elevation estimate of one or two targets over 64 vectors of an elevation column.
+The block runs on one clock and is written in SystemVerilog for a 600 MHz
+target on ASAP7.
 
 ```
   AXI4-Stream                                                      APB4     irq
@@ -23,9 +25,11 @@ in SystemVerilog for a 600 MHz target on ASAP7.
                        (2 x 128 pt, TDM phase,                   (CA/OS, local max,
                         NCI power)                                 4,096 cap)
         detection list ──> snapshot fetch ──> beamformer ───────────┐
-                           and calibration ──> DML1 ──> DML2 ───────┴──> point-cloud writer ──> ring
-                                              (64 CORDIC  (32 pair
-                                               rotators)   lanes)
+                           and calibration ──> DML1 ──> DML2 ───────┼──> point-cloud writer ──> ring
+                                      │       (64 CORDIC  (32 pair  │
+                                      │        rotators)   lanes)   │
+                                      └──────> elevation DML ───────┘
+                                              (8 rotators, 8 pair lanes)
 ```
 
 ## Features
@@ -66,6 +70,17 @@ in SystemVerilog for a 600 MHz target on ASAP7.
   index in 128 M bins, the rotation, the exponent and a weak-rotation flag.
   Frames of both modes and both cube formats can be in flight together, and TDM
   frames are bit-exact with release 1.1.
+- Elevation DML, chosen per frame by `DMLE_CTRL`: every detection gets a
+  deterministic maximum-likelihood elevation of one or two targets from the 3 to
+  8 populated elements of a vertical column of virtual channels, which
+  separates a car under a bridge or a target and its mirror image off the road.
+  A new unit sweeps 64 elevation steering vectors through 8 fixed-angle CORDIC
+  rotators, refines the argmax, evaluates all 2,016 pairs from the stored
+  products with 8 lanes and per-pair cross terms for the calibrated column, and
+  decides between one and two targets, at one detection per 256 cycles. Records
+  carry the count, the vector indices, the refinement and an edge flag, and the
+  summary counts the two-target decisions. Frames with the feature off, in
+  either MIMO mode and cube format, are bit-exact with release 1.2.
 
 The specification is in `doc/interface.rst` (ports, registers, memory and ring
 layouts) and `doc/datapath.rst` (the arithmetic of every unit). The register
@@ -100,13 +115,16 @@ Other targets measure the figures below or run longer checks: `sqnr`,
 `latency-bfp`, `latency-cap`, `latency-cap-bfp`, `top-overflow`,
 `top-overflow_bfp`, `dml-single-ddm`, `dml-pair-ddm`, `ddm-rotation`,
 `dml-psnr-ddm`, `latency-ddm`, `latency-ddm-bfp`, `latency-cap-ddm`,
-`top-overflow_ddm`, `top-ddm_sweep`, `top-resets-all`, `top-model-full`, `synth`,
+`top-overflow_ddm`, `top-ddm_sweep`, `dmle-psnr`, `dmle-single`,
+`dmle-single-bfp`, `dmle-single-ddm`, `dmle-pair`, `dmle-pair-bfp`,
+`dmle-pair-ddm`, `dmle-thresholds`, `latency-dmle`, `latency-dmle-bfp`,
+`latency-dmle-ddm`, `latency-cap-dmle`, `top-resets-all`, `top-model-full`, `synth`,
 `synth-unit UNIT=<unit>`, `pnr UNIT=<unit>`, `equiv UNIT=<unit>`, `gate-test`
 and `gate-xstart`.
 
 ## Layout
 
-The block has about 960,000 cells, so layout takes it unit by unit, every unit
+The block has about 1,110,000 cells, so layout takes it unit by unit, every unit
 at full size, from one configuration and one SDC file (`syn/layout/config.mk`
 and `syn/mrs_top.sdc`). Each unit is synthesized in its place inside `mrs_top`
 and laid out alone, with the block's port budgets on its ports. The range FFT
@@ -117,22 +135,23 @@ Every unit was laid out at full size by `make pnr UNIT=<unit>` and compared with
 its RTL by `make equiv UNIT=<unit>`. Every net is routed in every unit. Slack is
 in ps, at the slow (WC) and fast (BC) corners of ASAP7. The commit column names
 the commit that was laid out. Between each of those commits and the release, no
-RTL of the unit, the package, the interfaces or the shared blocks that it uses
+logic of the unit, the package, the interfaces or the shared blocks that it uses
 changed.
 
 | Unit | Layout cells | RAM macros | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| dml2 | 298,805 | 144 | 0 | 125.8 | 5.4 | 500.8 | 6.9 | equivalent | 4f6dcf8 |
-| dml1 | 216,837 | 16 | 0 | 67.2 | 34.6 | 214.7 | 13.6 | equivalent | ef67aff |
-| doppler | 204,751 | 98 | 0 | 115.0 | 22.2 | 595.9 | 9.1 | equivalent | 2a7921d |
-| snap | 106,323 | 17 | 0 | 96.4 | 34.0 | 194.1 | 13.4 | equivalent | 4f6dcf8 |
-| range_fft | 87,882 | 77 | 0 | 191.2 | 47.3 | 605.7 | 17.0 | equivalent | ef67aff |
-| cfar | 49,446 | 144 | 0 | 122.7 | 29.7 | 503.4 | 12.4 | equivalent | 2a7921d |
-| mem | 34,129 | 0 | 0 | 178.7 | 21.9 | 233.4 | 21.1 | equivalent | 2a7921d |
-| bf | 33,200 | 1 | 0 | 158.7 | 40.5 | 694.6 | 11.9 | equivalent | ef67aff |
-| ingest | 16,315 | 2 | 0 | 155.4 | 43.5 | 227.9 | 12.2 | equivalent | 4f6dcf8 |
-| ctrl | 9,029 | 0 | 0 | 105.6 | 45.0 | 209.2 | 21.9 | equivalent | 4f6dcf8 |
-| pcw | 4,020 | 0 | 0 | 115.3 | 53.2 | 206.8 | 24.4 | equivalent | fc0b0a5 |
+| dml2 | 299,445 | 144 | 0 | 104.1 | 29.0 | 512.4 | 8.7 | equivalent | a97c44d |
+| dml1 | 216,173 | 16 | 0 | 68.2 | 32.0 | 213.6 | 11.5 | equivalent | a97c44d |
+| doppler | 202,070 | 98 | 0 | 89.6 | 34.0 | 594.0 | 10.5 | equivalent | 953e961 |
+| dmle | 176,179 | 8 | 0 | 138.1 | 21.9 | 548.9 | 9.3 | equivalent | a97c44d |
+| snap | 110,906 | 17 | 0 | 134.0 | 33.7 | 211.7 | 12.7 | equivalent | fba2c0b |
+| range_fft | 88,447 | 77 | 0 | 213.8 | 35.6 | 603.2 | 17.1 | equivalent | 953e961 |
+| cfar | 50,006 | 144 | 0 | 104.0 | 39.7 | 502.3 | 12.6 | equivalent | 953e961 |
+| bf | 33,410 | 1 | 0 | 139.9 | 43.4 | 670.5 | 13.0 | equivalent | fba2c0b |
+| mem | 34,253 | 0 | 0 | 147.5 | 46.2 | 214.1 | 23.9 | equivalent | 953e961 |
+| ingest | 16,344 | 2 | 0 | 154.2 | 39.2 | 233.3 | 11.0 | equivalent | e9fafae |
+| ctrl | 9,859 | 0 | 0 | 185.6 | 42.5 | 238.7 | 23.3 | equivalent | e9fafae |
+| pcw | 4,526 | 0 | 0 | 97.5 | 46.7 | 197.3 | 24.5 | equivalent | fba2c0b |
 
 ## Measured results
 
@@ -148,12 +167,19 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | DML scalar-product PSNR over all 256 vectors | both | at least 90 dB | 99.13 dB | `dml-psnr` |
 | DML scalar-product PSNR of demultiplexed rows (model), against the full scale of 2^19 | DDM, both | at least 90 dB | 119.17 dB at M = 12, 119.70 dB at M = 3 (101.6 and 105.2 dB against the rows' own peak) | `dml-psnr-ddm` |
 | Single-target argmax equal to the double-precision model at 10 dB | 16-bit | at least 99%, rest within one index | 100% of 1,050 | `dml-single` |
-| Single-target argmax, snapshots through the BFP encode and decode (model) | BFP | at least 99%, rest within one index | 100% of 1,050 (release 1.1) | `dml-single-bfp` |
+| Single-target argmax, snapshots through the BFP encode and decode (model) | BFP | at least 99%, rest within one index | 100% of 1,050 | `dml-single-bfp` |
 | Single-target argmax at 10 dB per demultiplexed channel, Doppler over the whole unambiguous range (model) | DDM, both | at least 99%, rest within one index | M = 12, N_ddm = 11: 100% of 900 in both formats; M = 3, N_ddm = 2: 100% (16-bit) and 99.81% (BFP) of 1,050; none beyond one index | `dml-single-ddm` |
 | Two-target decision and indices, pairs 0.7 beamwidths apart at 20 dB | 16-bit | at least 98% of 2,000 | 99.60% (model decides two in 100%) | `dml-pair` |
-| Two-target decision and indices, snapshots through the BFP encode and decode (model) | BFP | at least 98% of 2,000 | 98.65% (release 1.1; double precision decides two in 100%) | `dml-pair-bfp` |
+| Two-target decision and indices, snapshots through the BFP encode and decode (model) | BFP | at least 98% of 2,000 | 98.65% (double precision decides two in 100%) | `dml-pair-bfp` |
 | Two-target decision and indices, DDM pairs 0.7 beamwidths apart at 20 dB (model) | DDM, both | at least 98% of 2,000 | M = 12, N_ddm = 11: 99.50% (16-bit), 98.95% (BFP); M = 5, N_ddm = 4: 99.75%, 99.05%; hypothesis requested in 100%, double precision decides two in 100% | `dml-pair-ddm` |
 | Rotation q0 equal to the true one, single targets at 10 dB per demultiplexed channel over the whole unambiguous range (model) | DDM, both | at least 99% | 100% of 2,000 at M = 12, N_ddm = 11 and at a small M, in both formats, full Doppler index right in every case | `ddm-rotation` |
+| Elevation scalar-product PSNR, 400 full-scale columns, L = 8 (model) | all | at least 90 dB | 93.18 dB | `dmle-psnr` |
+| Elevation argmax equal to the double-precision elevation DML at 10 dB per channel, targets over the grid (model) | 20-bit elements | at least 99%, rest within one index | 100.00% (8-element column) and 99.90% (6-element non-uniform column) of 1,050, none beyond one index; edge flag set for 20 of 20 targets at the grid ends | `dmle-single` |
+| The same through a 16-bit snapshot, and after the BFP encode and decode (model) | 16-bit, BFP | at least 99%, rest within one index | 99.90% (16-bit) and 99.71% (BFP) on both columns | `dmle-single-bfp` |
+| The same in a DDM frame, M = 12, N_ddm = 11, 6-element column (model) | DDM, both | at least 99%, rest within one index | 100.00% (16-bit), 99.56% (BFP) | `dmle-single-ddm` |
+| Elevation two-target decision and both indices, equal-power coherent pairs 0.7 elevation beamwidths apart at 20 dB, uniform relative phase, 2,000 trials (model) | 20-bit elements | at least 98% | 98.55% (8-element column, double precision decides two in 99.95%), 98.15% (6-element column, 99.55%) | `dmle-pair` |
+| The same through a 16-bit snapshot and after the BFP encode and decode (model) | 16-bit, BFP | at least 98% | 8-element column: 98.30% (16-bit), 95.25% (BFP), missed; 6-element column: 97.55% (16-bit), 93.45% (BFP), missed (see known issues) | `dmle-pair-bfp` |
+| The same in a DDM frame, M = 12, N_ddm = 11, 6-element column (model) | DDM, both | at least 98% | 98.00% (16-bit), 88.75% (BFP), missed; double precision decides two in 93.00% (see known issues) | `dmle-pair-ddm` |
 | Demultiplexer cycles per detection, M = 12, memory latency 80 to 120 | DDM, both | at most 256 | 159 (TDM snapshots unchanged at 72) | `test-snap` |
 | Elevation DML cycles per detection, 24 computed detections back to back, no stalls | all | at most 256 | 256.0 | `test-dmle` |
 | Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | 16-bit | at most 5,000,000 cycles | 3,197,609 cycles, 4,096 records bit-exact | `latency` |
