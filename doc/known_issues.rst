@@ -52,13 +52,15 @@ changed by these results. None of these issues corrupts data or hangs the block.
        cube format and one in DDM (``make gate-test``, two frames each, side by
        side). Longer cases were not run on the netlist.
    * - Whole-block synthesis at medium effort
-     - ``make synth SYNTH_EFFORT=medium`` misses 600 MHz by 7.7 ps on the low
-       partial product of a Doppler twiddle rotation, after two attempts
-       (the range FFT twiddle multiply, then the APB request, the CFAR
-       multiplier, the port guard and the Doppler rotations). At high effort,
-       the default, the block meets by 0.011 ps by the estimate and 1 ps by
-       the summary of synthesis (``make synth``), so it has no margin beyond
-       the 5% derate. Every unit meets in its own run and in layout.
+     - ``make synth SYNTH_EFFORT=medium`` missed 600 MHz by 7.7 ps on the low
+       partial product of a Doppler twiddle rotation at release 1.2, after two
+       attempts (the range FFT twiddle multiply, then the APB request, the CFAR
+       multiplier, the port guard and the Doppler rotations). It was not run
+       again for release 1.3. At high effort, the default, the block with
+       elevation DML meets by 27.7 ps by the estimate and 28 ps by the summary
+       of synthesis (``make synth``). Every unit meets in its own run and in
+       layout, and the elevation unit's synthesis meets by only 1.9 ps, with
+       its latest paths in the dot-product multipliers of the pair lanes.
    * - Published synthesis figure of release 1.1
      - Release 1.1 gave the whole block as met by +0.02 ps. That figure was
        the layout estimate alone, and the summary of synthesis for the same
@@ -137,6 +139,16 @@ changed by these results. None of these issues corrupts data or hangs the block.
    * - Mutant equivalence
      - Mutant m29 (a loop bound in the Doppler tile buffer) survives and is
        waived as equivalent, proved with ``dv/mutants/prove.py``.
+   * - One-stage threshold multiplies
+     - DML1 forms its energy limit with two 16 x 16 partial products of
+       ``DML_TAU1`` in one stage, where the timing notes ask for two. The path
+       meets in synthesis and layout (dml1's latest path at the slow corner,
+       68.2 ps of slack). The elevation unit uses the pipelined multiplier of
+       the DML units for the same step.
+   * - Hold margin of two angle units
+     - dml2 ends layout with 8.7 ps and dmle with 9.3 ps of hold slack at the
+       fast corner, below the 10 ps that hold repair aims for, on the path from
+       a lane's dot-product sum to its pair-fit register.
    * - CI run time
      - ``.ci/run`` took 1,643 s on an eight-core machine with an empty HOME
        (commit 15d6588), inside the half-hour aim, while a second mutant run
