@@ -150,7 +150,7 @@ changed.
 | bf | 33,410 | 1 | 0 | 139.9 | 43.4 | 670.5 | 13.0 | equivalent | fba2c0b |
 | mem | 34,253 | 0 | 0 | 147.5 | 46.2 | 214.1 | 23.9 | equivalent | 953e961 |
 | ingest | 16,344 | 2 | 0 | 154.2 | 39.2 | 233.3 | 11.0 | equivalent | e9fafae |
-| ctrl | 9,859 | 0 | 0 | 185.6 | 42.5 | 238.7 | 23.3 | equivalent | e9fafae |
+| ctrl | 9,852 | 0 | 0 | 187.0 | 42.0 | 239.1 | 26.8 | equivalent | 30e9047 |
 | pcw | 4,526 | 0 | 0 | 97.5 | 46.7 | 197.3 | 24.5 | equivalent | fba2c0b |
 
 ## Measured results
@@ -192,6 +192,7 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Frame latency with elevation DML on (8-element column), the full-size frame of `latency`, 4,096 detections with 1,024 two-target requests | 16-bit | at most 5,000,000 cycles | 3,197,717 cycles, 4,096 records bit-exact, 845 with two elevation targets | `latency-dmle` |
 | The same frame | BFP | at most 5,000,000 cycles | 3,197,944 cycles, 4,096 records bit-exact, 845 with two elevation targets | `latency-dmle-bfp` |
 | The same with the DDM frame of `latency-ddm` (6-element column) | DDM, 16-bit | at most 5,000,000 cycles | 3,200,087 cycles, 4,096 records bit-exact, 840 with two elevation targets | `latency-dmle-ddm` |
+| Frame latency at the request cap with list overflow and elevation DML on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,505,331 cycles, 4,096 records and the summary bit-exact, 2,048 requested, 3,351 with two elevation targets | `latency-cap-dmle` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
 | Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.5% of branches, 51 of 51 cover points hit | `coverage` |
