@@ -197,7 +197,7 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
 | Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.5% of branches, 51 of 51 cover points hit | `coverage` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +27.7 ps by the estimate, +28 ps by the summary, 1,112,444 cells, 507 RAM macros (commit 0843000); medium effort not run for this release, -7.7 ps at release 1.2 (see known issues) | `synth` |
-| Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets: dmle 1.9, dml1 4.0, dml2 1.5, snap 7.6, pcw 1.2, ctrl 7.6 ps after its counters were split (it missed by 2.8 ps before; table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
+| Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets: dmle 1.9, dml1 4.0, dml2 1.5, snap 7.6, pcw 1.2, ctrl 2.0 ps on the release RTL after its counters were split (it missed by 2.8 ps before; table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all twelve units pass at full size on commits with the elevation package: every net routed, 0 router DRC, worst setup 68.2 ps (dml1) and worst hold 8.7 ps (dml2, fast corner) | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all twelve equivalent | `equiv UNIT=<unit>` |
 | Synthesized block through a top-level test (`frames` on a short case of two frames in each format and in DDM) | all | records and cubes equal to the model | 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 1,769 s; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 1,726 s; DDM: 3 records, 4,160 units per frame, 335,002 cycles in 1,756 s; all equal | `gate-test` |
