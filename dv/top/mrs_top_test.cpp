@@ -23,6 +23,7 @@ namespace {
 const uint64_t kRingBase = 0x20000000;
 const uint32_t kId = 0x4D520102;
 std::vector<uint32_t> reset_list;
+uint32_t elevation_pairs_needed = 0;
 const uint32_t kStatusModelMask = 0x183;
 
 std::string plusarg(int argc, char **argv, const std::string &name, const std::string &fallback) {
@@ -419,6 +420,19 @@ void test_frames(Testbench &tb, const Scene &scene) {
   drain_ring(tb);
   ring_totals(tb);
   check(tb, tb.records_checked() > 0, "records were produced");
+
+  // Check elevation fields of frames with the feature on
+  for (uint32_t k = 0; k < scene.frames.size(); k++) {
+    if (!frame_dmle(tb, k)) continue;
+    const ElevationTally tally = check_elevation_fields(tb, k);
+    std::printf("  frame %u: %u single targets, %u at an edge, %u pairs\n", k, tally.singles,
+                tally.edges, tally.pairs);
+    print_elevation_pairs(tb, k);
+    if (elevation_pairs_needed)
+      check(tb, tally.singles > 0 && tally.pairs >= elevation_pairs_needed,
+            "frame " + std::to_string(k) + " has single targets and at least " +
+                std::to_string(elevation_pairs_needed) + " elevation pairs");
+  }
   quiet_checks(tb);
 
   // Interrupt status clears by writing one
@@ -1761,6 +1775,7 @@ int main(int argc, char **argv) {
   settings.progress = std::stoull(plusarg(argc, argv, "progress", "0"));
   const uint32_t reset_cases = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "reset_cases", "6")));
   for (uint32_t k = 0; k < reset_cases; k++) reset_list.push_back(k);
+  elevation_pairs_needed = static_cast<uint32_t>(std::stoul(plusarg(argc, argv, "el_pairs", "0")));
   const std::string reset_names = plusarg(argc, argv, "reset_list", "");
   if (!reset_names.empty()) {
     reset_list.clear();
