@@ -10,9 +10,10 @@ GATE_MACROS       := $(RAM_MACROS:%=rtl/common/%.sv)
 GATE_JOBS         ?= $(TOP_JOBS)
 GATE_SEED         ?= $(SEED)
 GATE_TEST         ?= frames
-GATE_SCENES       ?= gate gate_bfp gate_ddm
+GATE_SCENES       ?= gate gate_bfp gate_ddm gate_dmle
 GATE_ARGS         ?= +cube_check=1
 GATE_ARGS_gate_bfp ?= +random_fill=1
+GATE_ARGS_gate_dmle ?= +el_pairs=1
 GATE_RUNS         ?= 3
 GATE_PROGRESS     ?= 100000
 GATE_RESET_CYCLES ?= 1 4
