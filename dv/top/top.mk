@@ -270,16 +270,17 @@ top-latency_cap_dmle latency-cap-dmle: top-build $(TOP_SCENES)/latency_cap_dmle/
 	$(call top_run,latency_cap_dmle,latency_cap_dmle,+watchdog=2000000 +progress=1000000)
 
 # Short gate-level cases on the RTL, so that a new case is known to pass before
-# the netlist runs it. Logs go to gate_<scene>.log beside the other logs
-TOP_GATE_SCENES   := gate gate_bfp gate_ddm gate_dmle
-TOP_GATE_ARGS     := +cube_check=1
-TOP_ARGS_gate_bfp := +random_fill=1
+# the netlist runs it. Each log is frames_<scene>.log beside the other logs
+TOP_GATE_SCENES    := gate gate_bfp gate_ddm gate_dmle
+TOP_GATE_ARGS      := +cube_check=1
+TOP_ARGS_gate_bfp  := +random_fill=1
+TOP_ARGS_gate_dmle := +el_pairs=1
 
 .PHONY: $(TOP_GATE_SCENES:%=top-rtl-%)
 
 $(TOP_GATE_SCENES:%=top-rtl-%): top-rtl-%: top-build $(TOP_SCENES)/%/scene.txt
 	@echo "== top-rtl-$*: frames with scene $* on the RTL, seed $(TOP_SEED)"
-	@log=$(TOP_BUILD)/gate_$*.log; \
+	@log=$(TOP_BUILD)/frames_$*.log; \
 	if $(TOP_BUILD)/obj/mrs_top_tb +test=frames +scene=$(TOP_SCENES)/$* $(TOP_RUN_FLAGS) \
 	    $(TOP_GATE_ARGS) $(TOP_ARGS_$*) >$$log 2>&1 && grep -q '^1 passed, 0 failed$$' $$log; then \
 	  grep -v "^  ok:" $$log | tail -25; echo "top-rtl-$*: passed"; \
