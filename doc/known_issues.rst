@@ -48,9 +48,10 @@ changed by these results. None of these issues corrupts data or hangs the block.
        offset and expects every macro's pins on its left edge. It stops with an
        error for a macro of another shape.
    * - Gate-level test length
-     - The synthesized block runs three short top-level cases, one in each
-       cube format and one in DDM (``make gate-test``, two frames each, side by
-       side). Longer cases were not run on the netlist.
+     - The synthesized block runs four short top-level cases, one in each
+       cube format, one in DDM and one with elevation DML (``make gate-test``,
+       two frames each, side by side). Longer cases were not run on the
+       netlist, and the elevation case has one pair in each frame.
    * - Whole-block synthesis at medium effort
      - ``make synth SYNTH_EFFORT=medium`` misses 600 MHz by 7.7 ps on the low
        partial product of a Doppler twiddle rotation, after two attempts
