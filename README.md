@@ -206,18 +206,25 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent) | all | all pass | 15 of 15 pass | `formal` |
 | `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 1,643 s (lint, coverage with 29 tests, elab, formal 15 of 15, mutants 44 of 44), with a second mutant run on the same machine for the first 20 minutes | `.ci/run` |
 
-The RTL of release 1.2 is that of commit 2a7921d; later commits change only
-tests, scripts and documents. The figures were measured on commits with that
-RTL: `sqnr`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`,
-`doppler-rate`, `doppler-rate-bfp`, `synth`, `gate-test`, `gate-xstart` and
-the latency runs on 2a7921d or later; the layout on the commits of the layout
-table; coverage, formal, mutants and the CI time on 15d6588. The DDM model
-figures (`dml-single-ddm`, `dml-pair-ddm`, `ddm-rotation`, `dml-psnr-ddm`) come
-from the model alone and were measured on 782af11, whose model is that of the
-release. Rows marked release 1.1 (`sqnr-bfp`, `dml-single-bfp`,
-`dml-pair-bfp` and `latency-cap-bfp`) were not measured
-again for this release; the model gives every TDM scene of release 1.1 the same
-result as before, and the top-level tests check the RTL against it bit for bit.
+The RTL of release 1.3 is that of commit 30e9047; later commits change only
+tests, scripts, checkers, cover points and documents. The layout table names
+the commit of each unit, and between it and 30e9047 no logic of that unit
+changed. The elevation latency runs (`latency-dmle`, `latency-dmle-bfp`,
+`latency-dmle-ddm`, `latency-cap-dmle`) ran on a7c6883, `make synth` and
+`gate-test` on 0843000, whose RTL differs from 30e9047 only in the split event
+counters of ctrl (a7c6883) and the value of the `ID` register (both). The
+azimuth DML figures (`dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`) were
+measured again on bff1448 and equal those of release 1.2, as do the model
+figures `sqnr-bfp`, `dml-single-bfp`, `dml-pair-bfp`, `dml-single-ddm`,
+`dml-pair-ddm`, `ddm-rotation` and `dml-psnr-ddm`, measured again on 73d4a7f,
+whose model is that of the release. The elevation model figures (`dmle-*`)
+were measured on 73d4a7f as well. Coverage, formal, mutants and the CI time
+come from the `.ci/run` of 874a81c. Not measured again for this release:
+`sqnr`, `doppler-rate`, `doppler-rate-bfp`, the demultiplexer cycles, and the
+latency runs with elevation DML off (`latency`, `latency-bfp`, `latency-cap`,
+`latency-ddm`, `latency-ddm-bfp`, `latency-cap-ddm`), whose frames the
+elevation runs repeat with the feature on. The frames with the feature off
+are checked bit for bit against the model by every older top-level test.
 
 ## Known issues
 
