@@ -65,7 +65,7 @@ def unpack_words(words):
 class Outcome:
     """What one detection gave in the model and in double precision"""
 
-    def __init__(self, word, scalars, exact):
+    def __init__(self, word, scalars, exact, common=None, rotation=None):
         result = ref.unpack(word)
         self.argmax = int(scalars[3])
         self.edge = result["edge"]
@@ -75,6 +75,8 @@ class Outcome:
         self.decision = ((1, result["index"], result["index2"]) if self.two
                          else (0, result["index"], 0))
         self.exact = exact
+        self.common = exact if common is None else common
+        self.rotation = rotation
 
 
 class Path:
@@ -189,7 +191,11 @@ class SnapshotPath(Path):
         for name, snapshot in (("16-bit", words), ("BFP", self.through_bfp(words, self.slots))):
             elem_i, elem_q = self.elements(snapshot)
             got, _, scalars = self.model(elem_i, elem_q, word)
-            out.append((name, Outcome(got, scalars, exact)))
+
+            # Score also against double precision on the snapshot the model was given
+            common = self.reference.decide(elem_i[cut] + 1j * elem_q[cut].astype(float), noise,
+                                           self.thresholds)
+            out.append((name, Outcome(got, scalars, exact, common)))
         return out
 
 
@@ -230,10 +236,11 @@ class DdmPath(SnapshotPath):
                                          1j * rng.standard_normal(values.shape))
         words = np.zeros(192, np.uint32)
         words[:16 * self.m] = mrs_scene.pack_words(values.ravel())
-        return words, folded
+        return words, folded, fold % self.m
 
     def exact_elements(self, words):
-        """Double-precision demultiplexer and calibration, not scaled by the exponent"""
+        """Double-precision demultiplexer and calibration, not scaled by the exponent,
+        and the rotation it picks"""
         slots = unpack_words(words[:16 * self.m]).reshape(self.m, 16)
         bands = np.fft.fft(slots, axis=0)
         power = np.sum(np.abs(bands) ** 2, axis=1)
@@ -243,14 +250,17 @@ class DdmPath(SnapshotPath):
         channels = np.zeros(192, complex)
         for t in range(self.n_ddm):
             channels[16 * t:16 * t + 16] = bands[(rotation + t) % self.m]
-        return channels[self.column] * self.gain
+        return channels[self.column] * self.gain, rotation
 
     def trials(self, targets, sigma2, rng):
-        words, folded = self.snapshot(targets, rng.uniform(-64 * self.m, 64 * self.m),
-                                      rng.uniform(-0.8, 0.8), sigma2, rng)
+        words, folded, rotation = self.snapshot(targets, rng.uniform(-64 * self.m, 64 * self.m),
+                                                rng.uniform(-0.8, 0.8), sigma2, rng)
         word = self.noise_word(sigma2)
-        exact = self.reference.decide(self.exact_elements(words),
-                                      float(self.lib.mrs_nci_decode(word)), self.thresholds)
+        noise = float(self.lib.mrs_nci_decode(word))
+        elements, exact_rotation = self.exact_elements(words)
+        exact = self.reference.decide(elements, noise, self.thresholds)
+        exact["rotation"] = exact_rotation
+        exact["true_rotation"] = rotation
         out = []
         for name, snapshot in (("16-bit", words), ("BFP", self.through_bfp(words, self.m))):
             channels = np.zeros(192, np.uint32)
@@ -259,7 +269,9 @@ class DdmPath(SnapshotPath):
                                    info)
             elem_i, elem_q = self.elements(channels)
             got, _, scalars = self.model(elem_i, elem_q, word, int(info[1]))
-            out.append((name, Outcome(got, scalars, exact)))
+            common = self.reference.decide(self.exact_elements(snapshot)[0], noise,
+                                           self.thresholds)
+            out.append((name, Outcome(got, scalars, exact, common, int(info[0]))))
         return out
 
 
@@ -374,15 +386,29 @@ def run_pair(paths, rng, trials, label):
         match = {}
         near = {}
         two = {}
+        common = {}
+        rotation_missed = {}
+        rotation_apart = {}
         exact_two = 0
+        exact_rotation_wrong = 0
         for trial in range(trials):
             scene = pair_scene(path, 2.0 ** rng.uniform(low, high), 20, rng)
             for name, outcome in path.trials(*scene, rng):
-                match[name] = match.get(name, 0) + (outcome.decision == outcome.exact["decision"])
+                equal = outcome.decision == outcome.exact["decision"]
+                match[name] = match.get(name, 0) + equal
                 near[name] = near.get(name, 0) + within_one(outcome.decision,
                                                             outcome.exact["decision"])
                 two[name] = two.get(name, 0) + outcome.two
+                common[name] = common.get(name, 0) + \
+                    (outcome.decision == outcome.common["decision"])
+                if path.kind == "ddm" and not equal:
+                    rotation_missed[name] = rotation_missed.get(name, 0) + \
+                        (outcome.rotation != outcome.exact["true_rotation"])
+                    rotation_apart[name] = rotation_apart.get(name, 0) + \
+                        (outcome.rotation != outcome.exact["rotation"])
             exact_two += outcome.exact["decision"][0]
+            if path.kind == "ddm":
+                exact_rotation_wrong += outcome.exact["rotation"] != outcome.exact["true_rotation"]
             if (trial + 1) % 500 == 0:
                 text = ", ".join(f"{v} {name}" for name, v in match.items())
                 print(f"{label}: {trial + 1} trials, decisions equal {text}", flush=True)
@@ -395,6 +421,20 @@ def run_pair(paths, rng, trials, label):
                   f"{rate:.2f}% (target 98), both indices within one step in "
                   f"{100.0 * near[name] / trials:.2f}%")
             failed |= rate < 98.0
+
+            # Report the diagnostic figures next to the official one
+            mismatches = trials - match[name]
+            close = near[name] - match[name]
+            text = (f"{label}: {path.geom.name}, {name} format, diagnostic: decisions equal to "
+                    f"double precision on the snapshot the model was given in "
+                    f"{100.0 * common[name] / trials:.2f}%, {mismatches} mismatches of which "
+                    f"{close} within one step")
+            if path.kind == "ddm":
+                text += (f", {rotation_missed.get(name, 0)} with a wrong rotation q0 in the "
+                         f"model, {rotation_apart.get(name, 0)} with a q0 other than that of "
+                         f"double precision, which picks a wrong one in {exact_rotation_wrong} "
+                         "trials")
+            print(text)
     return 1 if failed else 0
 
 
