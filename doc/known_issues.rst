@@ -113,8 +113,9 @@ changed by these results. None of these issues corrupts data or hangs the block.
        and with two more bits of the products, which moved the figures by at
        most 0.55 points. Double precision itself, run on the BFP-decoded
        snapshot, agrees with double precision on the 16-bit snapshot in only
-       95.60%, 94.05% and 89.40%, and the model matches double precision on
-       the snapshot it was given in 98.55%, 97.65% and 98.00%. The grid has 8
+       95.60%, 94.05% and 89.40% (a one-off run, not a make target), and the
+       model matches double precision on the snapshot it was given in 98.55%,
+       97.65% and 98.00% (the diagnostic lines of the same targets). The grid has 8
        to 9 vectors per elevation beamwidth, so the best pairs are near-ties
        (median gap 1.5e-4 of the cost) that the format's quantization flips.
        Nearly all mismatches are within one index. In DDM, pairs in antiphase
@@ -151,8 +152,10 @@ changed by these results. None of these issues corrupts data or hangs the block.
        fast corner, below the 10 ps that hold repair aims for, on the path from
        a lane's dot-product sum to its pair-fit register.
    * - CI run time
-     - ``.ci/run`` took 1,643 s on an eight-core machine with an empty HOME
-       (commit 15d6588), inside the half-hour aim, while a second mutant run
-       used two of the cores for the first 20 minutes. It was not measured on
-       an idle machine for this release. On a machine with two cores it will
-       take longer.
+     - ``.ci/run`` took 4,473 s on an eight-core machine with an empty HOME
+       (commit 874a81c), against the half-hour aim, while full-size latency
+       runs, a gate-level run and a whole-block synthesis shared the machine
+       for its first 40 minutes. The coverage step took 2,166 s with 37 tests
+       and the mutants step, 52 rows on four jobs, most of the rest. It was not
+       measured on an idle machine for this release. On a machine with two
+       cores it will take longer.

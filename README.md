@@ -195,16 +195,16 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Frame latency at the request cap with list overflow and elevation DML on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,505,331 cycles, 4,096 records and the summary bit-exact, 2,048 requested, 3,351 with two elevation targets | `latency-cap-dmle` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
-| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.5% of branches, 51 of 51 cover points hit | `coverage` |
+| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.6% of branches, 65 of 65 cover points hit | `coverage` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +18.9 ps by the estimate, +19 ps by the summary, 1,115,965 cells, 507 RAM macros (commit bff1448); medium effort not run for this release, -7.7 ps at release 1.2 (see known issues) | `synth` |
 | Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets: dmle 1.9, dml1 4.0, dml2 1.5, snap 7.6, pcw 1.2, ctrl 2.0 ps on the release RTL after its counters were split (it missed by 2.8 ps before; table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all twelve units pass at full size on commits with the elevation package: every net routed, 0 router DRC, worst setup 68.2 ps (dml1) and worst hold 8.7 ps (dml2, fast corner) | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all twelve equivalent | `equiv UNIT=<unit>` |
 | Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM and with elevation DML) | all | records and cubes equal to the model | 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 2,061 s; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 2,053 s; DDM: 3 records, 4,160 units per frame, 335,002 cycles in 2,076 s; elevation DML: 4 records with one elevation pair per frame, 6,224 units per frame, 389,577 cycles in 2,374 s; all equal (netlist of 0843000) | `gate-test` |
 | Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of bff1448) | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format and eight for DDM, at most two waived | 43 killed, 1 waived as proved equivalent (m29); m45 and m48 are killed by the row exponent proof | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent) | all | all pass | 15 of 15 pass | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 1,643 s (lint, coverage with 29 tests, elab, formal 15 of 15, mutants 44 of 44), with a second mutant run on the same machine for the first 20 minutes | `.ci/run` |
+| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM and eight for elevation DML, at most two waived | 51 killed, 1 waived as proved equivalent (m29); m45 and m48 are killed by the row exponent proof | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter) | all | all pass | 18 of 18 pass | `formal` |
+| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 4,473 s on commit 874a81c (lint, coverage with 37 tests in 2,166 s, elab, formal 18 of 18, mutants 52 of 52), with full-size latency runs, a gate-level run and a whole-block synthesis on the same machine for its first 40 minutes; not measured on an idle machine (see known issues) | `.ci/run` |
 
 The RTL of release 1.3 is that of commit 30e9047; later commits change only
 tests, scripts, checkers, cover points and documents. The layout table names
