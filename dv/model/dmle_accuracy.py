@@ -17,10 +17,9 @@ from dmle_ref import tables  # noqa: E402
 
 import mrs_scene  # noqa: E402
 
-U32 = np.ctypeslib.ndpointer(np.uint32, flags="C")
-I32 = np.ctypeslib.ndpointer(np.int32, flags="C")
+U32 = ref.U32
+I32 = ref.I32
 I16 = np.ctypeslib.ndpointer(np.int16, flags="C")
-I64 = np.ctypeslib.ndpointer(np.int64, flags="C")
 
 SCENE_ARRAY_SEED = 7
 SEPARATION = 0.7
@@ -36,12 +35,7 @@ DDM_N = 11
 
 
 def load(path):
-    lib = ctypes.CDLL(path)
-    if not hasattr(lib, "mrs_dmle"):
-        raise SystemExit(f"dmle: {path} has no mrs_dmle")
-    lib.mrs_dmle.argtypes = [U32, U32, U32, I32, I32, ctypes.c_uint32, ctypes.c_int32,
-                             ctypes.c_uint32, I64, I64]
-    lib.mrs_dmle.restype = ctypes.c_uint64
+    lib = ref.load_model(path, "dmle")
     lib.mrs_bfp_encode.argtypes = [I16, I16, U32]
     lib.mrs_bfp_decode.argtypes = [U32, I16, I16]
     lib.mrs_bfp_decode.restype = ctypes.c_int

@@ -2,7 +2,6 @@
 """Elevation DML model against the integer NumPy datapath"""
 
 import argparse
-import ctypes
 import os
 import sys
 import time
@@ -15,25 +14,12 @@ import numpy as np  # noqa: E402
 import dmle_ref as ref  # noqa: E402
 from dmle_ref import tables  # noqa: E402
 
-U32 = np.ctypeslib.ndpointer(np.uint32, flags="C")
-I32 = np.ctypeslib.ndpointer(np.int32, flags="C")
-I64 = np.ctypeslib.ndpointer(np.int64, flags="C")
 
 FULL = 1 << 19
 DDM_EXP_MIN = -16
 DDM_EXP_MAX = 5
 SENTINEL = -0x5A5A5A5A5A5A5A5A
 ROWS_PER_LENGTH = 40
-
-
-def load(path):
-    lib = ctypes.CDLL(path)
-    if not hasattr(lib, "mrs_dmle"):
-        raise SystemExit(f"dmle-model-check: {path} has no mrs_dmle")
-    lib.mrs_dmle.argtypes = [U32, U32, U32, I32, I32, ctypes.c_uint32, ctypes.c_int32,
-                             ctypes.c_uint32, I64, I64]
-    lib.mrs_dmle.restype = ctypes.c_uint64
-    return lib
 
 
 class Case:
@@ -254,7 +240,7 @@ def main():
     parser.add_argument("library", help="shared library of the model")
     parser.add_argument("--seed", type=int, default=0)
     args = parser.parse_args()
-    lib = load(args.library)
+    lib = ref.load_model(args.library, "dmle-model-check")
     seed = args.seed or tables.load_cases()["check_seed"]
     started = time.time()
 

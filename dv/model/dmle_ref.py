@@ -1,5 +1,6 @@
 """Elevation DML references in double precision and in integers"""
 
+import ctypes
 import os
 import sys
 
@@ -27,6 +28,21 @@ CFG_DMLE_TAU_NOISE = 30
 CFG_DMLE_TAU2 = 31
 
 SCALAR_NAMES = ("b", "E'", "P1", "s*", "R1", "T_n", "C2", "low", "high", "rejected", "two")
+
+U32 = np.ctypeslib.ndpointer(np.uint32, flags="C")
+I32 = np.ctypeslib.ndpointer(np.int32, flags="C")
+I64 = np.ctypeslib.ndpointer(np.int64, flags="C")
+
+
+def load_model(path, caller):
+    """Model library with the elevation DML unit function declared"""
+    lib = ctypes.CDLL(path)
+    if not hasattr(lib, "mrs_dmle"):
+        raise SystemExit(f"{caller}: {path} has no mrs_dmle")
+    lib.mrs_dmle.argtypes = [U32, U32, U32, I32, I32, ctypes.c_uint32, ctypes.c_int32,
+                             ctypes.c_uint32, I64, I64]
+    lib.mrs_dmle.restype = ctypes.c_uint64
+    return lib
 
 
 def config(length, enable=True, tau1=None, tau_noise=None, tau2=None):
