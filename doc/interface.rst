@@ -306,7 +306,8 @@ is free.
 Configuration
 -------------
 
-The registers that describe a frame form the pending set at 0x100 to 0x16C.
+The registers that describe a frame form the pending set at 0x100 to 0x17C
+and 0x1C0 to 0x1DC.
 Writing 1 to ``CTRL.COMMIT`` arms the pending set, and the next admitted frame
 takes it as the active set. At every frame admission the active set is copied
 into the context of the frame's slot, so a configuration that you commit once
@@ -316,7 +317,8 @@ working on.
 From a commit until the admission that takes the armed set, ``STATUS.ARMED`` is
 1 and every write to the pending set gets PSLVERR and has no effect. Reads are
 always allowed. A commit is refused with PSLVERR, and nothing is armed, when the
-pending geometry breaks the limits above. A commit while ``STATUS.ARMED`` is 1
+pending geometry breaks the limits above, or breaks a limit of the MIMO mode,
+elevation DML or velocity disambiguation sections below. A commit while ``STATUS.ARMED`` is 1
 is accepted and changes nothing.
 
 A frame start that waits for its slot (see `Sequencing`_) is admitted only
@@ -429,7 +431,7 @@ works on one frame at a time.
      - every Doppler-cube write of the frame has its response and the NCI map is written
    * - detection
      - Doppler of n and detection of n - 1 are done, angle of n - 1 is done (list free)
-     - the detection list is final
+     - the detection list is final and, with velocity disambiguation on, both of its passes are done
    * - angle
      - detection of n and angle of n - 1 are done, and ``ANGLE_HOLD`` is 0
      - the summary's write response has returned
@@ -726,6 +728,168 @@ with two azimuth targets and two elevation targets does not pair them, which
 is left to software. A record whose snapshot read failed, or whose BFP
 snapshot had a format error, has every elevation field zero.
 
+Velocity disambiguation
+-----------------------
+
+In a TDM frame of ``N_tx`` slots the Doppler spectrum repeats every 128 bins,
+so a fast target is seen at its bin modulo 128. The number of wraps ``k`` also
+shifts the phase of every transmit slot, because the Doppler stage corrects slot
+``t`` with the wrapped bin ``d_s``, and the azimuth then moves. A frame's
+configuration can switch on velocity disambiguation across interleaved frames.
+You alternate the chirp-loop period between frames (A, B, A, B), and the block
+tests every detection of a frame against the NCI map of the frame before it,
+finds ``k``, reports the unwrapped Doppler index ``D = d_s + 128 k`` and corrects
+the snapshot before any angle is estimated.
+
+``VEL_CTRL.ENABLE`` selects the feature. It is part of the frame's context like
+the other modes, so frames with it on and off can be in flight together, in
+either cube format. A frame with it off gives records and a summary identical
+to those of a block without the feature. It is a TDM feature, because a DDM
+frame resolves Doppler over its ``128 M`` bins already, so a commit with both
+``VEL_CTRL.ENABLE`` and ``MIMO_MODE.DDM`` set is refused.
+
+Kept map
+~~~~~~~~
+
+The block keeps one dilated copy of an NCI map on chip: each entry is the
+largest entry of the 3 x 3 cells around it, with the Doppler bins wrapping and
+rows past the range edges left out, as :doc:`datapath` gives it. The copy is
+tagged with the number of the frame it came from and that frame's ``N_r``.
+
+The detection stage of a frame with the feature on runs two more passes after
+its list is final, after any overflow passes. The disambiguation pass tests
+every list entry against the kept map. The dilation pass then writes the
+frame's own map into the kept map, which from then on holds this frame. The
+detection stage is done only after both passes.
+
+A frame can use the kept map only when the map came from the frame just before
+it (frame number ``n - 1``). The map is not usable after a reset (either reset
+input), after an aborted frame, after a frame with the feature off (a DDM
+frame included), and in the first frame of a sequence. In such a frame every
+detection is unresolved, the dilation pass still runs, so the next frame can
+use its map, and the summary has flag 12 set.
+
+Hypotheses
+~~~~~~~~~~
+
+For a detection at range bin ``r`` and signed Doppler bin ``d_s`` of frame
+``n``, the block tests every wrap count ``k`` from ``-K`` to ``K``, with ``K``
+from ``VEL_CTRL.K`` (1 to 15). Hypothesis ``k`` puts the target at the unwrapped
+bin ``D = d_s + 128 k``, and in frame ``n - 1`` at Doppler bin
+``d' = round(rho D) mod 128`` and range bin ``r' = r - round(mu D)``, with
+
+- ``rho``, the chirp-loop period of frame ``n - 1`` over that of frame ``n``
+  (0.5 up to 2, unsigned, 14 fraction bits);
+- ``mu``, the range migration in range bins per unwrapped Doppler bin of frame
+  ``n`` over the time from frame ``n - 1`` to frame ``n`` (signed, 16 fraction
+  bits). Its sign follows the Doppler sign convention of the front end:
+  choose it so that ``r - mu D`` is the target's range bin in frame ``n - 1``.
+
+Interleaved frames swap their periods every frame, so you program one
+(``rho``, ``mu``) pair for even and one for odd frame numbers (``VEL_RHO_EVEN``,
+``VEL_MU_EVEN``, ``VEL_RHO_ODD`` and ``VEL_MU_ODD``). The pair of frame ``n`` is
+the one of its number's parity. A configuration written once then serves the
+whole sequence, and an aborted frame, which keeps its number, cannot put the
+pairs out of step.
+
+The value ``P(k)`` read for a hypothesis is the kept-map entry at
+(``r'``, ``d'``), or zero when ``r'`` is outside the kept frame's range bins. A
+hypothesis is a candidate when ``P(k)`` exceeds the detection's own CFAR noise
+estimate by more than ``VEL_CAND``. Its score is the distance of ``P(k)`` plus
+the gain ``VEL_GAIN`` from the detection's own map entry. All three are values
+of the map format compared as integers, so a step of 2,048 is close to a factor
+of two in power (about 3 dB). The best candidate has the smallest score, with
+ties to the smallest ``|k|`` and then to the negative ``k``.
+
+The detection is resolved when there is a candidate and no other candidate's
+score is within ``VEL_WEAK`` of the best. When another candidate is that close,
+which includes two hypotheses that read the same kept-map cell, the detection
+is weak and unresolved. An unresolved detection has ``k = 0`` and its snapshot
+is not rotated, so a poorly chosen ``rho`` or a crowded range bin costs
+resolution, never a wrong correction. :doc:`datapath` gives the arithmetic bit
+for bit.
+
+Choosing rho, mu and K
+~~~~~~~~~~~~~~~~~~~~~~
+
+Two hypotheses ``n`` apart (``n`` from 1 to ``2K``) read kept-map cells about
+``128 rho n`` Doppler bins and ``128 mu n`` range bins apart. They can read the
+same cell, and then every target they reach comes out weak. Choose ``rho``,
+``mu`` and ``K`` so that for every ``n`` from 1 to ``2K`` at least one of these
+holds, for both the even and the odd pair:
+
+- the alias distance ``a(n)``, the distance of ``128 rho n`` from the nearest
+  multiple of 128, is at least 3 bins;
+- the range offset ``b(n) = 128 |mu| n`` is at least 3 bins.
+
+Three bins keep the 3 x 3 footprints of two hypotheses apart, and they also
+cover the rounding of ``rho D`` and of the range migration.
+
+.. list-table:: Examples
+   :header-rows: 1
+
+   * - ``rho``
+     - ``mu``
+     - ``K``
+     - Result
+   * - 0.9 (0x399A)
+     - 0.004 (0x0106)
+     - 15
+     - keeps the rule: ``a(n)`` is at least 12.8 bins except at ``n`` = 10, 20 and 30, where it is 0 and ``b(n)`` is 5.1, 10.2 and 15.4 bins
+   * - 1/0.9 = 1.111 (0x471C)
+     - 0.0036 (0x00EC)
+     - 15
+     - keeps the rule, as the odd pair of the row above: ``a(n)`` is at least 14.2 bins except at ``n`` = 9, 18 and 27, where it is below 0.1 and ``b(n)`` is 4.1, 8.3 and 12.4 bins
+   * - 1.25 (0x5000)
+     - 0
+     - 1
+     - keeps the rule: ``a(1)`` = 32 and ``a(2)`` = 64 bins
+   * - 1.25 (0x5000)
+     - 0
+     - 2 or more
+     - aliases: ``a(4)`` = 0 and ``b(4)`` = 0, so targets that reach hypotheses 4 apart are weak
+   * - 1.5 (0x6000)
+     - 0.001 (0x0042)
+     - 1 or more
+     - aliases at ``n`` = 2 (``a`` = 0, ``b`` = 0.26)
+   * - 1.0 (0x4000)
+     - any ``mu`` below 3 / 128
+     - any
+     - aliases at every ``n``
+
+Snapshot rotation
+~~~~~~~~~~~~~~~~~
+
+Snapshot fetch rotates every element of slot ``t`` of a resolved detection with
+``k`` not zero by ``exp(-j 2 pi frac(128 k phi_t))``, where ``phi_t`` is word
+``t`` of the phase-step table (table 2) of the frame's table set, the same word
+that the Doppler stage used. The rotation follows the BFP decode and comes
+before calibration. With the usual table, ``frac(128 k phi_t)`` is
+``k t / N_tx`` turns, the part of the slot phase that the wrapped correction
+left. The beamformer, DML1, DML2 and elevation DML therefore see the snapshot
+of the unwrapped velocity. A detection with ``k = 0``, an unresolved one, one of
+a frame with the feature off and one of a DDM frame pass unchanged, bit for
+bit.
+
+Record and summary
+~~~~~~~~~~~~~~~~~~
+
+A record of a frame with the feature on carries ``D = d_s + 128 k`` in
+doppler_full (-1,984 to 1,983), the resolved flag in bit 222 and the weak flag
+in bit 223. An unresolved record has doppler_full equal to ``d_s``. A record
+whose snapshot read failed keeps its ``k``, doppler_full and both flags, and its
+angles are zero as in every frame. The summary of a frame with the feature on
+has flag 11 set, counts the resolved records in vel_resolved, and has flag 12
+set when the frame could not use a kept map, which an aborted frame with the
+feature on never can.
+
+Reset
+~~~~~
+
+Either reset clears the kept map's tag, so the next frame with the feature on
+finds no usable map. The kept map's contents are undefined after a reset and
+are never read before a dilation pass has written them.
+
 Descriptor ring
 ---------------
 
@@ -802,7 +966,7 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
      - CFAR noise estimate in the NCI map format
    * - 171:160
      - doppler_full
-     - signed, full Doppler index of a DDM record in ``128 M`` bins; zero in TDM
+     - signed, full Doppler index of a DDM record in ``128 M`` bins, or the unwrapped index ``d_s + 128 k`` of a frame with velocity disambiguation on; zero in other TDM frames
    * - 179:176
      - rotation
      - DDM rotation ``q0``, the sub-band of transmitter 0; zero in TDM
@@ -824,6 +988,12 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
    * - 221:216
      - el_index2
      - higher elevation vector of a pair, else zero
+   * - 222
+     - vel_resolved
+     - the wrap count ``k`` was resolved; zero when the frame has velocity disambiguation off
+   * - 223
+     - vel_weak
+     - another hypothesis scored within ``VEL_WEAK`` of the best, so ``k`` is 0
 
 For a record whose snapshot read failed, or whose BFP snapshot had a format
 error, the count is 1, the read error flag is set, and az_index, az_frac, az_index2, el_beam, el_frac and beam_snr are zero.
@@ -860,9 +1030,9 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
    * - 108:96
      - requests
      - two-target requests made
-   * - 121:112
+   * - 124:112
      - flags
-     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read, 9 DDM frame, 10 elevation DML on
+     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read, 9 DDM frame, 10 elevation DML on, 11 velocity disambiguation on, 12 no usable kept map (with bit 11 only)
    * - 143:128
      - range_sat
      - range FFT saturation events of the frame, saturating count
@@ -875,6 +1045,9 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
    * - 188:176
      - el_pairs
      - records with two elevation targets
+   * - 204:192
+     - vel_resolved
+     - records with vel_resolved set
 
 Interrupts
 ----------
@@ -934,6 +1107,8 @@ Errors
      - as in TDM, with rotation 0, exponent 0 and the full Doppler index equal to the signed folded bin
    * - read or format error on a snapshot of a frame with elevation DML on
      - as above, and the elevation DML fields of the record are zero
+   * - velocity disambiguation on with no usable kept map (first frame, or a reset, an aborted frame or a frame with the feature off before it)
+     - every detection unresolved with ``k = 0`` and no rotation, summary flag 12, the frame completes and its dilation pass runs
    * - write error on a cube
      - ``ERR_STATUS.CUBE_WRITE``, the summary is flagged
    * - write error on a ring entry
@@ -944,7 +1119,7 @@ Errors
      - the lowest-SNR detections are dropped, ``ERR_STATUS.LIST_OVERFLOW``, counted in the summary
    * - memory request from a client that does not own the buffer
      - refused, ``ERR_STATUS.OWNER``
-   * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry (DDM geometry and the elevation element count included)
+   * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry (DDM geometry, the elevation element count and the velocity disambiguation limits included)
      - PSLVERR, no effect
 
 Registers
@@ -1263,6 +1438,52 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - ``DMLE_TAU2``
      - 16384
      - bits 15:0, elevation one-versus-two decision threshold, 12 fraction bits
+
+The velocity disambiguation registers belong to the pending set as well. A
+commit with ``VEL_CTRL.ENABLE`` set is refused when ``MIMO_MODE.DDM`` is set,
+when ``VEL_CTRL.K`` is 0, or when ``VEL_RHO_EVEN`` or ``VEL_RHO_ODD`` is below
+0x2000 or above 0x7FFF. None of them is checked when ``ENABLE`` is 0.
+
+.. list-table:: Pending configuration, velocity disambiguation (writes refused while ``STATUS.ARMED`` is 1)
+   :header-rows: 1
+   :widths: 10 20 12 58
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x1C0
+     - ``VEL_CTRL``
+     - 0x0F00
+     - bit 0 ENABLE, 1 for velocity disambiguation; bits 11:8 K, the largest wrap count tested, 1 to 15
+   * - 0x1C4
+     - ``VEL_RHO_EVEN``
+     - 0x4000
+     - bits 15:0, ``rho`` of even frame numbers, unsigned with 14 fraction bits, 0x2000 to 0x7FFF
+   * - 0x1C8
+     - ``VEL_RHO_ODD``
+     - 0x4000
+     - bits 15:0, ``rho`` of odd frame numbers, as above
+   * - 0x1CC
+     - ``VEL_MU_EVEN``
+     - 0
+     - bits 15:0, ``mu`` of even frame numbers, signed with 16 fraction bits, range bins per unwrapped Doppler bin
+   * - 0x1D0
+     - ``VEL_MU_ODD``
+     - 0
+     - bits 15:0, ``mu`` of odd frame numbers, as above
+   * - 0x1D4
+     - ``VEL_CAND``
+     - 0x1000
+     - bits 15:0, candidate margin over the CFAR noise estimate, in map-format steps
+   * - 0x1D8
+     - ``VEL_GAIN``
+     - 0
+     - bits 15:0, signed, gain from the previous frame's map to this frame's, in map-format steps
+   * - 0x1DC
+     - ``VEL_WEAK``
+     - 0x0100
+     - bits 15:0, weak margin between the best and a rival score, in map-format steps
 
 An access to any other address gets PSLVERR. A write to a read-only register
 gets PSLVERR and has no effect.

@@ -6,6 +6,7 @@ rtl/if/mrs_cfg_if.sv
 rtl/if/mrs_tbl_if.sv
 rtl/if/mrs_evt_if.sv
 rtl/if/mrs_nci_if.sv
+rtl/if/mrs_vel_if.sv
 rtl/if/mrs_wr_if.sv
 rtl/if/mrs_rd_if.sv
 rtl/if/mrs_apb_if.sv

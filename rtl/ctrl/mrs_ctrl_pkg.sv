@@ -89,6 +89,16 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_DMLE_TAU_NOISE = reg_word('h178);
   localparam mrs_reg_addr_t REG_DMLE_TAU2 = reg_word('h17C);
 
+  // Pending configuration of velocity disambiguation
+  localparam mrs_reg_addr_t REG_VEL_CTRL = reg_word('h1C0);
+  localparam mrs_reg_addr_t REG_VEL_RHO_EVEN = reg_word('h1C4);
+  localparam mrs_reg_addr_t REG_VEL_RHO_ODD = reg_word('h1C8);
+  localparam mrs_reg_addr_t REG_VEL_MU_EVEN = reg_word('h1CC);
+  localparam mrs_reg_addr_t REG_VEL_MU_ODD = reg_word('h1D0);
+  localparam mrs_reg_addr_t REG_VEL_CAND = reg_word('h1D4);
+  localparam mrs_reg_addr_t REG_VEL_GAIN = reg_word('h1D8);
+  localparam mrs_reg_addr_t REG_VEL_WEAK = reg_word('h1DC);
+
   // Fixed values
   localparam logic [31:0] BLOCK_ID = 32'h4D52_0103;
 
@@ -105,6 +115,10 @@ package mrs_ctrl_pkg;
   // DMLE_CTRL fields
   localparam int unsigned DMLE_CTRL_ENABLE = 0;
   localparam int unsigned DMLE_CTRL_LEN = 8;
+
+  // VEL_CTRL fields
+  localparam int unsigned VEL_CTRL_ENABLE = 0;
+  localparam int unsigned VEL_CTRL_K = 8;
 
   // STATUS fields
   localparam int unsigned ST_CONFIGURED = 0;
@@ -161,5 +175,9 @@ package mrs_ctrl_pkg;
   localparam logic [15:0] DMLE_TAU1_RESET = 16'd1311;
   localparam logic [15:0] DMLE_TAU_NOISE_RESET = 16'd304;
   localparam logic [15:0] DMLE_TAU2_RESET = 16'd16384;
+  localparam logic [VEL_K_W-1:0] VEL_K_RESET = 4'd15;
+  localparam logic [VEL_RHO_W-1:0] VEL_RHO_RESET = 16'h4000;
+  localparam logic [VEL_MARGIN_W-1:0] VEL_CAND_RESET = 16'h1000;
+  localparam logic [VEL_MARGIN_W-1:0] VEL_WEAK_RESET = 16'h0100;
 
 endpackage

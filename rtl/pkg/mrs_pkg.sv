@@ -135,8 +135,28 @@ package mrs_pkg;
   localparam int unsigned EL_LEN_W = 4;
   localparam int unsigned EL_LEN_MIN = 3;
 
+  // Velocity disambiguation: wrap counts -K to K, rho and mu per frame parity
+  localparam int unsigned VEL_K_W = 4;
+  localparam int unsigned VEL_KS_W = 5;
+  localparam int unsigned VEL_RHO_W = 16;
+  localparam int unsigned VEL_RHO_FRAC = 14;
+  localparam int unsigned VEL_MU_W = 16;
+  localparam int unsigned VEL_MU_FRAC = 16;
+  localparam int unsigned VEL_MARGIN_W = 16;
+  localparam logic [VEL_RHO_W-1:0] VEL_RHO_MIN = 16'h2000;
+  localparam logic [VEL_RHO_W-1:0] VEL_RHO_MAX = 16'h7FFF;
+
   // Frame configuration, one copy each for pending, active and the two slot contexts
   typedef struct packed {
+    logic                     vel;
+    logic [VEL_K_W-1:0]       vel_k;
+    logic [VEL_RHO_W-1:0]     vel_rho_even;
+    logic [VEL_RHO_W-1:0]     vel_rho_odd;
+    logic [VEL_MU_W-1:0]      vel_mu_even;
+    logic [VEL_MU_W-1:0]      vel_mu_odd;
+    logic [VEL_MARGIN_W-1:0]  vel_cand;
+    logic [VEL_MARGIN_W-1:0]  vel_gain;
+    logic [VEL_MARGIN_W-1:0]  vel_weak;
     logic                     dmle;
     logic [EL_LEN_W-1:0]      dmle_len;
     logic [15:0]              dmle_tau1;
@@ -273,9 +293,35 @@ package mrs_pkg;
     logic [NCI_W-1:0]     noise;
   } mrs_det_t;
 
-  // Detection stream: entries in list order, then one end marker
+  // Velocity disambiguation result of one list entry; zero with the feature off
+  typedef struct packed {
+    logic                        resolved;
+    logic                        weak_rival;
+    logic signed [VEL_KS_W-1:0]  k;
+  } mrs_vel_res_t;
+
+  // Disambiguation request: one list entry with its own map entry
+  typedef struct packed {
+    logic [RANGE_W-1:0]   range;
+    logic [DOPPLER_W-1:0] doppler;
+    logic [NCI_W-1:0]     noise;
+    logic [NCI_W-1:0]     entry;
+  } mrs_vel_req_t;
+
+  // Dilation pass: one NCI map cell in scan order
+  typedef struct packed {
+    logic [RANGE_W-1:0]   range;
+    logic [DOPPLER_W-1:0] doppler;
+    logic [NCI_W-1:0]     value;
+    logic                 last;
+  } mrs_vel_cell_t;
+
+  // Detection stream: entries in list order, then one end marker. The end
+  // marker's vel_no_map is set for a frame with the feature on and no usable kept map
   typedef struct packed {
     logic                 is_end;
+    logic                 vel_no_map;
+    mrs_vel_res_t         vel;
     mrs_det_t             det;
     logic [DET_CNT_W-1:0] total;
     logic [DET_CNT_W-1:0] drops;
@@ -292,6 +338,8 @@ package mrs_pkg;
   // Per-detection data from snapshot fetch to the writer
   typedef struct packed {
     logic                 is_end;
+    logic                 vel_no_map;
+    mrs_vel_res_t         vel;
     mrs_det_t             det;
     mrs_ddm_res_t         ddm;
     logic                 format_error;
@@ -377,7 +425,9 @@ package mrs_pkg;
   localparam int unsigned RF_WEAK_ROTATION = 7;
 
   typedef struct packed {
-    logic [33:0]              reserved;
+    logic [31:0]              reserved;
+    logic                     vel_weak;
+    logic                     vel_resolved;
     logic [EL_STEER_W-1:0]    el_index2;
     logic signed [FRAC_W-1:0] el_dml_frac;
     logic [1:0]               reserved_el_index;
@@ -426,12 +476,16 @@ package mrs_pkg;
   localparam int unsigned SF_READ_ERROR = 7;
 
   typedef struct packed {
-    logic [66:0]          reserved;
+    logic [50:0]          reserved;
+    logic [SEQ_W-1:0]     vel_resolved;
+    logic [2:0]           reserved_vel;
     logic [SEQ_W-1:0]     el_pairs;
     logic [15:0]          read_errors;
     logic [15:0]          doppler_overflow_count;
     logic [15:0]          range_overflow_count;
-    logic [4:0]           reserved_flags;
+    logic [2:0]           reserved_flags;
+    logic                 vel_no_map;
+    logic                 vel;
     logic                 dmle;
     logic                 ddm;
     logic                 format_error;
