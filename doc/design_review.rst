@@ -191,3 +191,48 @@ the specification before design work.
      - medium
      - The elevation cross term is a^H b / L, the gain has 5 integer and 13 fraction bits (18 bits), beta keeps 16 bits with 15 fraction bits, a degenerate pair has g = 0 and never wins, and an entry is 64 bits.
      - ``test-dmle`` (largest gain of the shipped grid, degenerate entries next to the best pair), ``dmle-model-check``, ``dmle-pair`` (98.55% and 98.15% of 2,000 pairs against double precision)
+
+Velocity disambiguation
+-----------------------
+
+The change that adds velocity disambiguation was reviewed in the same way, with
+a NumPy model of the kept map (Hann responses, NCI over 192 channels at 10 dB
+per channel, 3 x 3 dilation), and the five rows were fixed in the specification
+before design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R26
+     - Hypotheses k and k + n read one kept-map cell when 128 rho n falls within a bin of a multiple of 128 and 128 mu n is under about 3 rows. The common ratios alias exactly (rho of 1 and 2 at every n, 0.5 and 1.5 at n = 2, 1.25 and 0.75 at n = 4). The tie went to the smaller wrap count, and that wrong k still rotated the snapshot: 91% of k right at rho = 1.25, K = 15 and mu = 0.004, and 22% at rho = 1.5.
+     - high
+     - The specification gives the rule for rho, mu and K (an alias distance of at least 3 bins or a range offset of at least 3 rows for every offset up to 2K) with good and aliasing examples. A detection with a rival candidate within ``VEL_WEAK`` of the best, an exact tie included, is weak and unresolved, with k = 0 and no rotation.
+     - ``vel-wrap`` (rho and mu that keep the rule, stated in its output), ``test-vel`` and ``top-vel_alias`` (rho = 1.25 with mu = 0: the aliased detections weak and unrotated, against the model)
+   * - R27
+     - The largest P(k) won. A 10 dB car at range bin 100 and D = 20 (k = 0) beside a 20 dB truck at D = 34 in the same range bin, with rho = 0.9: the car's k = -1 hypothesis read the truck's previous peak, 10 dB above its own, so the car was resolved to D = -108 with no flag and its snapshot rotated off a correct azimuth. 15% to 23% of k = 0 targets with a 10 dB stronger neighbour in the bin got a wrong k.
+     - high
+     - A hypothesis must be a candidate, above the CFAR noise estimate by ``VEL_CAND``. The score is the distance of P(k) plus ``VEL_GAIN`` from the detection's own map entry, in map-format integers, and the smallest score wins. A rival within ``VEL_WEAK`` makes the result weak and unresolved.
+     - ``vel-strong`` (at most 1% of 2,000 resolved with a wrong k), ``test-vel`` (a 10 dB stronger target in the same range bin), ``top-vel_strong``
+   * - R28
+     - Interleaved frames swap rho and mu every frame. A commit applies at the next frame start, and the frame-done interrupt can come about 8 ms after the frame, so a commit meant for frame n + 1 could land on n + 2 and run it with 1/rho: 8% of k right and 16% of detections resolved with a wrong k, with nothing to show it.
+     - medium
+     - The configuration holds one (rho, mu) pair for even and one for odd frame numbers, so one configuration serves the whole sequence. An aborted frame keeps its number, so the parity stays in step.
+     - ``top-vel_frames`` (four or more interleaved frames on one configuration), ``top-vel_abort`` (an aborted frame in the sequence), ``test-vel`` (both parities)
+   * - R29
+     - The budget understated the latency at the request cap: Doppler 1,572,864 + ten CFAR passes 368,640 + disambiguation 126,976 + dilation 32,768 + the angle stage at the cap 2,695,168 = 4,796,416 cycles, where the plan said about 4.7 M.
+     - low
+     - The budget says 4.8 M at K = 15, which still meets 5,000,000.
+     - ``latency-cap-vel`` (request cap and list overflow with the feature on at K = 15)
+   * - R30
+     - d_s = -64 with k = -15 gives -1,984, outside the stated range of at most 1,983 in magnitude.
+     - low
+     - The range is -1,984 to 1,983, which fits the 12-bit signed field, and the model's range checks allow -1,984.
+     - ``test-vel``, ``vel-model-check`` and ``test-pcw`` (d_s = -64 with k = -15)
+
+Checked and found consistent: the residual rotation frac(128 k phi_t) equals k t / N_tx turns for the usual phase-step table and cancels the slot error, a 3 x 3 dilation covers the rounding of rho D and of the migration for rho up to 2, 14 fraction bits of rho, the detection-stage additions of about 0.16 M cycles, the rotation in snapshot fetch under DML1's 256 cycles per detection, the kept map of 512 kbit, the stale-map rule after a reset, an abort, a frame with the feature off or a DDM frame, the kept map touched only by the detection stage, the NCI map released after the dilation pass, overflow passes before disambiguation, the rotation after the BFP decode, and the single-target figure at a good ratio.
