@@ -1,0 +1,1 @@
+rtl/vel/mrs_vel.sv
