@@ -28,6 +28,10 @@ const uint32_t kCfgMask[MRS_CFG_WORDS] = {
     0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF, 0xFFFFF000, 0xFF,
     0x1, 0x1, 0xF, 0xFFFF, 0xF01, 0xFFFF, 0xFFFF, 0xFFFF};
 
+const uint32_t kVelReset[MRS_VEL_WORDS] = {0x0F00, 0x4000, 0x4000, 0, 0, 0x1000, 0, 0x0100};
+const uint32_t kVelMask[MRS_VEL_WORDS] = {0xF01,  0xFFFF, 0xFFFF, 0xFFFF,
+                                          0xFFFF, 0xFFFF, 0xFFFF, 0xFFFF};
+
 // Sparse byte memory of 4 KB pages, zero where never written
 class Memory {
  public:
@@ -83,6 +87,7 @@ struct Frame {
   uint32_t number = 0;
   uint32_t slot = 0;
   uint32_t cfg[MRS_CFG_WORDS] = {};
+  uint32_t vel[MRS_VEL_WORDS] = {};
   bool aborted = false;
   bool tile_read_error = false;
   bool cube_write_error = false;
@@ -94,6 +99,7 @@ struct Frame {
   bool bfp() const { return cfg[MRS_CFG_CUBE_FORMAT] & 1; }
   bool ddm() const { return cfg[MRS_CFG_MIMO_MODE] & 1; }
   bool dmle() const { return cfg[MRS_CFG_DMLE_CTRL] & 1; }
+  bool vel_on() const { return vel[MRS_VEL_CTRL] & 1; }
 };
 
 uint32_t sat16(uint32_t value) { return value > 0xFFFF ? 0xFFFF : value; }
@@ -105,6 +111,9 @@ struct mrs_model {
   uint32_t pending[MRS_CFG_WORDS];
   uint32_t armed_cfg[MRS_CFG_WORDS];
   uint32_t active[MRS_CFG_WORDS];
+  uint32_t pending_vel[MRS_VEL_WORDS];
+  uint32_t armed_vel[MRS_VEL_WORDS];
+  uint32_t active_vel[MRS_VEL_WORDS];
   bool armed = false;
   bool configured = false;
   bool angle_hold = false;
@@ -136,6 +145,11 @@ struct mrs_model {
   uint64_t entry_count = 0;
   std::vector<std::array<uint32_t, MRS_ENTRY_WORDS>> entries;
 
+  // Kept map of velocity disambiguation and its tag
+  std::vector<uint16_t> kept = std::vector<uint16_t>(MRS_MAP_CELLS, 0);
+  bool kept_valid = false;
+  uint32_t kept_frame = 0, kept_rows = 0;
+
   mrs_model() {
     for (int set = 0; set < 2; set++)
       for (uint32_t id = 0; id < 5; id++) small[set][id].assign(mrs_table_words(id), 0);
@@ -146,6 +160,9 @@ struct mrs_model {
   void reset() {
     std::copy(kCfgReset, kCfgReset + MRS_CFG_WORDS, pending);
     std::copy(kCfgReset, kCfgReset + MRS_CFG_WORDS, active);
+    std::copy(kVelReset, kVelReset + MRS_VEL_WORDS, pending_vel);
+    std::copy(kVelReset, kVelReset + MRS_VEL_WORDS, active_vel);
+    kept_valid = false;
     armed = configured = angle_hold = false;
     irq_status = irq_enable = err_status = 0;
     coal_count = coal_timeout = 0;
@@ -233,6 +250,13 @@ struct mrs_model {
     return tdm_ok && n_tx >= 2 && n_ddm >= 1 && n_ddm < n_tx;
   }
 
+  static bool vel_ok(const uint32_t *cfg, const uint32_t *vel) {
+    if (!(vel[MRS_VEL_CTRL] & 1)) return true;
+    const auto rho_ok = [](uint32_t rho) { return rho >= 0x2000 && rho <= 0x7FFF; };
+    return !(cfg[MRS_CFG_MIMO_MODE] & 1) && ((vel[MRS_VEL_CTRL] >> 8) & 0xF) != 0 &&
+           rho_ok(vel[MRS_VEL_RHO_EVEN]) && rho_ok(vel[MRS_VEL_RHO_ODD]);
+  }
+
   const std::vector<uint32_t> &table(const Frame &frame, uint32_t id) const {
     return small[frame.cfg[MRS_CFG_TABLE_SET] & 1][id];
   }
@@ -252,6 +276,8 @@ struct mrs_model {
   void doppler_column(Frame &frame, uint32_t slot, const uint32_t *in, uint32_t *out);
   bool read_snapshot(Frame &frame, uint32_t range, uint32_t doppler, uint32_t *snapshot,
                      bool &format_bad);
+  bool disambiguate(const Frame &frame, const std::vector<uint16_t> &map, const uint64_t *list,
+                    uint32_t length, std::vector<uint32_t> &results);
   void process(Frame &frame);
   void write_entry(const uint32_t *words, bool &failed);
 };
@@ -271,13 +297,20 @@ int mrs_model::apb_write(uint32_t addr, uint32_t data, uint32_t strb) {
     pending[word] = merge(pending[word]) & kCfgMask[word];
     return 0;
   }
+  if (addr >= MRS_REG_VEL_BASE && addr < MRS_REG_VEL_BASE + 4 * MRS_VEL_WORDS) {
+    if (armed) return 1;
+    const uint32_t word = (addr - MRS_REG_VEL_BASE) / 4;
+    pending_vel[word] = merge(pending_vel[word]) & kVelMask[word];
+    return 0;
+  }
   switch (addr) {
     case MRS_REG_CTRL: {
       const uint32_t value = merge(angle_hold ? 2u : 0u);
       if ((byte_mask & 1) && (value & 1)) {
         if (!armed) {
-          if (!geometry_ok(pending)) return 1;
+          if (!geometry_ok(pending) || !vel_ok(pending, pending_vel)) return 1;
           std::copy(pending, pending + MRS_CFG_WORDS, armed_cfg);
+          std::copy(pending_vel, pending_vel + MRS_VEL_WORDS, armed_vel);
           armed = true;
           configured = true;
         }
@@ -354,6 +387,10 @@ int mrs_model::apb_read(uint32_t addr, uint32_t &data) {
     data = pending[(addr - MRS_REG_CFG_BASE) / 4];
     return 0;
   }
+  if (addr >= MRS_REG_VEL_BASE && addr < MRS_REG_VEL_BASE + 4 * MRS_VEL_WORDS) {
+    data = pending_vel[(addr - MRS_REG_VEL_BASE) / 4];
+    return 0;
+  }
   switch (addr) {
     case MRS_REG_ID: data = kId; return 0;
     case MRS_REG_CTRL: data = angle_hold ? 2 : 0; return 0;
@@ -397,12 +434,14 @@ int mrs_model::apb_read(uint32_t addr, uint32_t &data) {
 void mrs_model::admit() {
   if (armed) {
     std::copy(armed_cfg, armed_cfg + MRS_CFG_WORDS, active);
+    std::copy(armed_vel, armed_vel + MRS_VEL_WORDS, active_vel);
     armed = false;
   }
   Frame frame;
   frame.number = frame_next;
   frame.slot = frame_next & 1;
   std::copy(active, active + MRS_CFG_WORDS, frame.cfg);
+  std::copy(active_vel, active_vel + MRS_VEL_WORDS, frame.vel);
   frames.push_back(frame);
   frame_next = (frame_next + 1) & 0xFFFF;
   cnt_frames++;
@@ -691,12 +730,41 @@ bool mrs_model::read_snapshot(Frame &frame, uint32_t range, uint32_t doppler, ui
   return ok && !format_bad;
 }
 
+// Test the list against the kept map, then keep the dilated map of this frame; returns
+// whether the kept map was unusable
+bool mrs_model::disambiguate(const Frame &frame, const std::vector<uint16_t> &map,
+                             const uint64_t *list, uint32_t length,
+                             std::vector<uint32_t> &results) {
+  const uint32_t *vel = frame.vel;
+  const bool odd = frame.number & 1;
+  const bool usable = kept_valid && kept_frame == ((frame.number - 1) & 0xFFFF);
+  for (uint32_t seq = 0; seq < length; seq++) {
+    const uint64_t det = list[seq];
+    const int range = static_cast<int>(det >> 32) & 0xFF;
+    const int doppler = static_cast<int>(det >> 25) & 0x7F;
+    results[seq] = mrs_vel_test(kept.data(), static_cast<int>(kept_rows), usable,
+                                static_cast<int>((vel[MRS_VEL_CTRL] >> 8) & 0xF),
+                                vel[odd ? MRS_VEL_RHO_ODD : MRS_VEL_RHO_EVEN],
+                                vel[odd ? MRS_VEL_MU_ODD : MRS_VEL_MU_EVEN], vel[MRS_VEL_CAND],
+                                vel[MRS_VEL_GAIN], vel[MRS_VEL_WEAK], range, doppler,
+                                static_cast<uint32_t>(det) & 0xFFFF, map[range * 128 + doppler]);
+  }
+  const uint32_t n_range = frame.cfg[MRS_CFG_N_RANGE] & 0x1FF;
+  mrs_vel_dilate(map.data(), static_cast<int>(n_range), kept.data());
+  kept_valid = true;
+  kept_frame = frame.number & 0xFFFF;
+  kept_rows = n_range;
+  return !usable;
+}
+
 void mrs_model::process(Frame &frame) {
   const uint32_t *cfg = frame.cfg;
   const uint32_t n_tx = cfg[MRS_CFG_N_TX] & 0xF;
   const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
   std::vector<uint64_t> list(MRS_DET_MAX);
+  std::vector<uint32_t> vel_results(MRS_DET_MAX, 0);
   uint32_t length = 0, total = 0, drops = 0;
+  bool vel_no_map = frame.vel_on();
   const uint64_t dc_base = base(cfg, frame.slot ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
 
   if (!frame.aborted) {
@@ -740,10 +808,14 @@ void mrs_model::process(Frame &frame) {
     // Detection
     length = mrs_cfar(cfg, map.data(), list.data(), &total, &drops);
     if (drops) set_error(MRS_ERR_LIST_OVERFLOW);
+
+    // Velocity disambiguation after the list is final
+    if (frame.vel_on()) vel_no_map = disambiguate(frame, map, list.data(), length, vel_results);
   }
+  if (frame.aborted || !frame.vel_on()) kept_valid = false;
 
   // Angle stage and records
-  uint32_t failed_writes = 0, read_errors = 0, el_pairs = 0;
+  uint32_t failed_writes = 0, read_errors = 0, el_pairs = 0, vel_resolved = 0;
   bool capped_any = false;
   const uint8_t frame_flags = static_cast<uint8_t>(
       ((frame.range_sat || frame.doppler_sat) ? 1u << 4 : 0u) | (frame.tile_read_error ? 1u << 5 : 0u));
@@ -761,6 +833,13 @@ void mrs_model::process(Frame &frame) {
       cnt_snap_errors++;
       set_error(MRS_ERR_SNAP_READ);
     }
+
+    // Rotate a resolved TDM snapshot by its wrap count
+    const uint32_t vel = vel_results[seq];
+    const int vel_k = static_cast<int>(sign_extend(vel & 0x1F, 5));
+    if (frame.vel_on() && !frame.ddm() && !read_error && ((vel >> 6) & 1) && vel_k != 0)
+      vel_rotate_snapshot(vel_k, table(frame, MRS_TBL_PHASE_STEP).data(), snapshot);
+    if ((vel >> 6) & 1) vel_resolved++;
 
     // Demultiplex a DDM snapshot that was read without error
     int32_t ddm[4] = {0, 0, 0, 0};
@@ -805,8 +884,8 @@ void mrs_model::process(Frame &frame) {
     if (((dmle >> 21) & 3) == 2) el_pairs++;
 
     uint32_t words[MRS_ENTRY_WORDS];
-    mrs_pcw_record_full(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
-                        format_bad, ddm, dmle);
+    mrs_pcw_record_vel(frame.number, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
+                       format_bad, ddm, dmle, frame.vel_on(), vel);
     bool failed;
     write_entry(words, failed);
     if (failed) failed_writes++;
@@ -823,10 +902,10 @@ void mrs_model::process(Frame &frame) {
   if (capped_any) summary_flags |= 64;
   if (read_errors) summary_flags |= 128;
   uint32_t words[MRS_ENTRY_WORDS];
-  mrs_pcw_summary_full(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
-                       frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
-                       sat16(read_errors), words, frame.format_error, frame.ddm(), frame.dmle(),
-                       el_pairs);
+  mrs_pcw_summary_vel(frame.number, length, sat16(total), sat16(drops), sat16(failed_writes),
+                      frame.requests, summary_flags, frame.range_sat, frame.doppler_sat,
+                      sat16(read_errors), words, frame.format_error, frame.ddm(), frame.dmle(),
+                      el_pairs, frame.vel_on(), vel_no_map, vel_resolved);
   bool failed;
   write_entry(words, failed);
   cnt_frames_done++;
@@ -914,6 +993,22 @@ int mrs_model_frame_config(const mrs_model *model, uint32_t frame, uint32_t *cfg
     }
   }
   return 0;
+}
+
+int mrs_model_frame_vel_config(const mrs_model *model, uint32_t frame, uint32_t *vel) {
+  for (const Frame &entry : model->frames) {
+    if (entry.number == frame) {
+      std::copy(entry.vel, entry.vel + MRS_VEL_WORDS, vel);
+      return 1;
+    }
+  }
+  return 0;
+}
+
+int mrs_model_vel_tag(const mrs_model *model, uint32_t *frame, uint32_t *rows) {
+  *frame = model->kept_frame;
+  *rows = model->kept_rows;
+  return model->kept_valid ? 1 : 0;
 }
 
 int mrs_model_armed(const mrs_model *model) { return model->armed ? 1 : 0; }

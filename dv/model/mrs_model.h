@@ -106,6 +106,27 @@ extern "C" {
 #define MRS_REG_DMLE_TAU_NOISE 0x178
 #define MRS_REG_DMLE_TAU2 0x17C
 
+/* Velocity disambiguation registers, in the pending set with their own image of
+   MRS_VEL_WORDS words; word i is register 0x1C0 + 4 i */
+#define MRS_REG_VEL_BASE 0x1C0
+#define MRS_VEL_WORDS 8
+#define MRS_VEL_CTRL 0
+#define MRS_VEL_RHO_EVEN 1
+#define MRS_VEL_RHO_ODD 2
+#define MRS_VEL_MU_EVEN 3
+#define MRS_VEL_MU_ODD 4
+#define MRS_VEL_CAND 5
+#define MRS_VEL_GAIN 6
+#define MRS_VEL_WEAK 7
+#define MRS_REG_VEL_CTRL 0x1C0
+#define MRS_REG_VEL_RHO_EVEN 0x1C4
+#define MRS_REG_VEL_RHO_ODD 0x1C8
+#define MRS_REG_VEL_MU_EVEN 0x1CC
+#define MRS_REG_VEL_MU_ODD 0x1D0
+#define MRS_REG_VEL_CAND 0x1D4
+#define MRS_REG_VEL_GAIN 0x1D8
+#define MRS_REG_VEL_WEAK 0x1DC
+
 /* Tables */
 #define MRS_TBL_RANGE_WINDOW 0
 #define MRS_TBL_DOPPLER_WINDOW 1
@@ -144,6 +165,7 @@ extern "C" {
  *   mrs_dml1_res_t  index 18:11, frac 10:3, edge_hit 2, requested 1, capped 0
  *   mrs_dml2_res_t  two 16, index_a 15:8, index_b 7:0
  *   mrs_dmle_res_t  count 22:21, index 20:15, frac 14:7, index2 6:1, edge_hit 0
+ *   mrs_vel_res_t   resolved 6, weak 5, k 4:0 (signed)
  * A complex sample word holds I in bits 15:0 and Q in bits 31:16.
  */
 
@@ -290,6 +312,37 @@ void mrs_pcw_summary_full(uint32_t frame, uint32_t records, uint32_t total, uint
                           uint32_t *words, uint32_t format_error, uint32_t ddm,
                           uint32_t dmle_on, uint32_t el_pairs);
 
+/* Record and summary of a frame with velocity disambiguation on. vel is the
+   mrs_vel_res_t of the detection: doppler_full becomes d_s + 128 k and bits 222 and 223
+   carry the flags, kept for a read or format error. The summary sets flag 11, flag 12
+   when vel_no_map is 1, and carries vel_resolved in bits 204:192. With vel_on 0 both
+   equal mrs_pcw_record_full and mrs_pcw_summary_full. */
+void mrs_pcw_record_vel(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf,
+                        uint64_t dml1, uint64_t dml2, uint32_t frame_flags,
+                        uint32_t read_error, uint32_t *words, uint32_t format_error,
+                        const int32_t *ddm, uint64_t dmle, uint32_t vel_on, uint32_t vel);
+void mrs_pcw_summary_vel(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                         uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                         uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                         uint32_t *words, uint32_t format_error, uint32_t ddm,
+                         uint32_t dmle_on, uint32_t el_pairs, uint32_t vel_on,
+                         uint32_t vel_no_map, uint32_t vel_resolved);
+
+/*
+ * Velocity disambiguation. rho, mu, cand, gain and weak are the raw 16-bit register
+ * fields, with mu and gain read as signed; range, doppler (FFT order), noise and entry
+ * are those of the list entry, and kept_rows the N_r of the kept map's tag.
+ */
+
+// map and kept are 256 x 128 entries, index r * 128 + d
+void mrs_vel_dilate(const uint16_t *map, int n_range, uint16_t *kept);
+// returns bit 6 resolved, bit 5 weak, bits 4:0 k in two's complement; usable = 0 gives 0
+uint32_t mrs_vel_test(const uint16_t *kept, int kept_rows, int usable, int k_max,
+                      uint32_t rho, uint32_t mu, uint32_t cand, uint32_t gain, uint32_t weak,
+                      int range, int doppler, uint32_t noise, uint32_t entry);
+// one element rotated by the resolved k of slot phase step phi (24 bits)
+void mrs_vel_rotate(int k, uint32_t phi, int16_t xi, int16_t xq, int16_t *yi, int16_t *yq);
+
 /*
  * BFP block of 16 receivers in MRS_BFP_BLOCK_WORDS words, with bit n of the 32-byte
  * beat in bit n % 32 of word n / 32. The decoder returns 1 for a format error
@@ -363,6 +416,14 @@ uint32_t mrs_model_frame_requests(const mrs_model *model, uint32_t frame);
 
 /* Context of an admitted frame; returns 0 when the frame is unknown */
 int mrs_model_frame_config(const mrs_model *model, uint32_t frame, uint32_t *cfg);
+
+/* Velocity disambiguation words of an admitted frame (MRS_VEL_WORDS); returns 0 when
+   the frame is unknown */
+int mrs_model_frame_vel_config(const mrs_model *model, uint32_t frame, uint32_t *vel);
+
+/* Tag of the kept map: returns valid, and gives the frame number and rows of the
+   frame that wrote it */
+int mrs_model_vel_tag(const mrs_model *model, uint32_t *frame, uint32_t *rows);
 
 /* Whether the model holds the pending set armed */
 int mrs_model_armed(const mrs_model *model);

@@ -67,6 +67,12 @@ uint64_t dml_pair_cost(const int64_t *row, const int64_t *other, uint32_t beta, 
                        int gain_frac);
 bool dml_two_targets(uint64_t r1, uint64_t energy, uint64_t c2, uint32_t tau_2);
 
+// Rotation of the TDM phase correction, shared with velocity disambiguation
+void phase_rotation(uint32_t theta, int64_t &er, int64_t &ei);
+
+// Velocity disambiguation: all 192 channels of a snapshot, channel v by word v >> 4
+void vel_rotate_snapshot(int k, const uint32_t *phase_steps, uint32_t *snapshot);
+
 }  // namespace mrs
 
 #endif

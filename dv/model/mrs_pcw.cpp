@@ -98,6 +98,22 @@ void mrs_pcw_record_full(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf
   }
 }
 
+void mrs_pcw_record_vel(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf,
+                        uint64_t dml1, uint64_t dml2, uint32_t frame_flags,
+                        uint32_t read_error, uint32_t *words, uint32_t format_error,
+                        const int32_t *ddm, uint64_t dmle, uint32_t vel_on, uint32_t vel) {
+  mrs_pcw_record_full(frame, seq, det, bf, dml1, dml2, frame_flags, read_error, words,
+                      format_error, ddm, dmle);
+  if (!vel_on) return;
+
+  // Unwrapped Doppler index and the flags, whatever the snapshot read gave
+  const int32_t doppler = int32_t(det >> 25) & 0x7F;
+  const int32_t d_s = doppler < 64 ? doppler : doppler - 128;
+  const int32_t k = static_cast<int32_t>(sign_extend(vel & 0x1F, 5));
+  words[5] = (words[5] & ~0xFFFu) | (uint32_t(d_s + 128 * k) & 0xFFF);
+  words[6] |= (((vel >> 6) & 1) << 30) | (((vel >> 5) & 1) << 31);
+}
+
 void mrs_pcw_record(uint32_t frame, uint32_t seq, uint64_t det, uint64_t bf, uint64_t dml1,
                     uint64_t dml2, uint32_t frame_flags, uint32_t read_error, uint32_t *words,
                     uint32_t format_error) {
@@ -125,6 +141,19 @@ void mrs_pcw_summary_full(uint32_t frame, uint32_t records, uint32_t total, uint
              ((ddm & 1) << 25) | ((dmle_on & 1) << 26);
   words[4] = (range_sat & 0xFFFF) | ((doppler_sat & 0xFFFF) << 16);
   words[5] = (read_errors & 0xFFFF) | ((el_pairs & 0x1FFF) << 16);
+}
+
+void mrs_pcw_summary_vel(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
+                         uint32_t failed_writes, uint32_t requests, uint32_t flags,
+                         uint32_t range_sat, uint32_t doppler_sat, uint32_t read_errors,
+                         uint32_t *words, uint32_t format_error, uint32_t ddm,
+                         uint32_t dmle_on, uint32_t el_pairs, uint32_t vel_on,
+                         uint32_t vel_no_map, uint32_t vel_resolved) {
+  mrs_pcw_summary_full(frame, records, total, drops, failed_writes, requests, flags, range_sat,
+                       doppler_sat, read_errors, words, format_error, ddm, dmle_on, el_pairs);
+  if (!vel_on) return;
+  words[3] |= (1u << 27) | ((vel_no_map & 1) << 28);
+  words[6] = vel_resolved & 0x1FFF;
 }
 
 void mrs_pcw_summary(uint32_t frame, uint32_t records, uint32_t total, uint32_t drops,
