@@ -2,6 +2,7 @@
 
 module mrs_vel
   import mrs_pkg::*;
+  import mrs_vel_pkg::*;
 (
   input logic                clk,
   input logic                rst_n,
@@ -10,29 +11,145 @@ module mrs_vel
         mrs_vel_if.vel       vel
 );
 
-  // Answer every request with an unresolved result and every pass at once
-  logic pending;
+  // Settings of the frame, taken at the start of its detection stage
+  typedef struct packed {
+    logic [VEL_K_W-1:0]      k_max;
+    logic [VEL_RHO_W-1:0]    rho;
+    logic [VEL_MU_W-1:0]     mu;
+    logic [VEL_MARGIN_W-1:0] cand_margin;
+    logic [VEL_MARGIN_W-1:0] gain;
+    logic [VEL_MARGIN_W-1:0] weak_margin;
+    logic [ROWS_W-1:0]       rows;
+    logic [FRAME_W-1:0]      frame;
+  } setting_t;
+
+  setting_t setting;
+  logic     enable;
+  logic     odd;
+
+  assign enable = cfg.ctx[stage.slot].vel;
+  assign odd    = stage.frame[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending         <= 1'b0;
-      vel.res_valid   <= 1'b0;
-      vel.dilate_done <= 1'b0;
-      vel.no_map      <= 1'b1;
-    end else begin
-      pending         <= vel.req_valid && vel.req_ready;
-      vel.res_valid   <= pending;
-      vel.dilate_done <= vel.cell_valid && vel.cell_data.last;
-      vel.no_map      <= 1'b1;
+      setting <= '0;
+    end else if (stage.start) begin
+      setting <= '{
+          k_max: cfg.ctx[stage.slot].vel_k,
+          rho: odd ? cfg.ctx[stage.slot].vel_rho_odd : cfg.ctx[stage.slot].vel_rho_even,
+          mu: odd ? cfg.ctx[stage.slot].vel_mu_odd : cfg.ctx[stage.slot].vel_mu_even,
+          cand_margin: cfg.ctx[stage.slot].vel_cand,
+          gain: cfg.ctx[stage.slot].vel_gain,
+          weak_margin: cfg.ctx[stage.slot].vel_weak,
+          rows: cfg.ctx[stage.slot].n_range,
+          frame: stage.frame
+      };
     end
   end
 
-  assign vel.req_ready = rst_n;
-  assign vel.res       = '0;
+  // Tag of the kept map, and whether this frame can use it
+  logic               tag_valid;
+  logic [FRAME_W-1:0] tag_frame;
+  logic [ ROWS_W-1:0] tag_rows;
+  logic               usable;
+  logic               dilate_start;
+  logic               dilate_busy;
+  logic               dilate_finish;
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused;
-  assign unused = ^{cfg.ctx[0].vel, stage.start, vel.req, vel.cell_data};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign usable = enable && !stage.aborted && tag_valid && (tag_frame + FRAME_W'(1) == stage.frame);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_valid  <= 1'b0;
+      tag_frame  <= '0;
+      tag_rows   <= '0;
+      vel.no_map <= 1'b1;
+    end else begin
+      if (stage.start) begin
+        vel.no_map <= !usable;
+      end
+      if (stage.start && (stage.aborted || !enable)) begin
+        tag_valid <= 1'b0;
+      end else if (dilate_start) begin
+        tag_valid <= 1'b0;
+      end else if (dilate_finish) begin
+        tag_valid <= 1'b1;
+        tag_frame <= setting.frame;
+        tag_rows  <= setting.rows;
+      end
+    end
+  end
+
+  // Disambiguation pass
+  logic                           rd_en;
+  logic         [KEPT_ADDR_W-1:0] rd_addr;
+  logic         [     LANE_W-1:0] rd_lane;
+  logic         [      NCI_W-1:0] rd_data;
+  logic                           hyp_valid;
+  mrs_vel_hyp_t                   hyp;
+
+  mrs_vel_hyp u_hyp (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .usable     (!vel.no_map),
+    .k_max      (setting.k_max),
+    .rho        (setting.rho),
+    .mu         (setting.mu),
+    .cand_margin(setting.cand_margin),
+    .gain       (setting.gain),
+    .rows       (tag_rows),
+    .hold       (dilate_busy || vel.cell_valid),
+    .req_valid  (vel.req_valid),
+    .req_ready  (vel.req_ready),
+    .req        (vel.req),
+    .rd_en      (rd_en),
+    .rd_addr    (rd_addr),
+    .rd_lane    (rd_lane),
+    .hyp_valid  (hyp_valid),
+    .hyp        (hyp)
+  );
+
+  mrs_vel_score u_score (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .weak_margin(setting.weak_margin),
+    .hyp_valid  (hyp_valid),
+    .hyp        (hyp),
+    .rd_data    (rd_data),
+    .res_valid  (vel.res_valid),
+    .res        (vel.res)
+  );
+
+  // Dilation pass
+  logic                   wr_en;
+  logic [KEPT_ADDR_W-1:0] wr_addr;
+  logic [KEPT_WORD_W-1:0] wr_data;
+
+  mrs_vel_dilate u_dilate (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .cell_valid(vel.cell_valid),
+    .cell_data (vel.cell_data),
+    .wr_en     (wr_en),
+    .wr_addr   (wr_addr),
+    .wr_data   (wr_data),
+    .start     (dilate_start),
+    .busy      (dilate_busy),
+    .finish    (dilate_finish),
+    .done      (vel.dilate_done)
+  );
+
+  // Kept map
+  mrs_vel_kept u_kept (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .wr_en  (wr_en),
+    .wr_addr(wr_addr),
+    .wr_data(wr_data),
+    .rd_en  (rd_en),
+    .rd_addr(rd_addr),
+    .rd_lane(rd_lane),
+    .rd_data(rd_data)
+  );
 
 endmodule
