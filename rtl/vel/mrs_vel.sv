@@ -98,7 +98,7 @@ module mrs_vel
     .cand_margin(setting.cand_margin),
     .gain       (setting.gain),
     .rows       (tag_rows),
-    .hold       (dilate_busy || vel.cell_valid),
+    .hold       (dilate_busy || vel.cell_valid || vel.dilate_done),
     .req_valid  (vel.req_valid),
     .req_ready  (vel.req_ready),
     .req        (vel.req),
