@@ -66,8 +66,9 @@ The pass reads the frame's NCI map ``m[r][d]`` row by row, ``r`` = 0 to
                 over e in {-1, 0, 1} and r2 in {r - 1, r, r + 1} with 0 <= r2 < N_r
 
 Rows ``N_r`` and above of the kept map are left as they were and are never
-read, because the hypothesis test stops at ``rows``. The pass takes
-``N_r x 128`` cycles and a short pipeline.
+read, because the hypothesis test stops at ``rows``. The pass takes one cycle
+per cell, and the kept map holds the frame at most 144 cycles after the last
+cell, because the last row is written once the row after it has been seen.
 
 Disambiguation pass
 ~~~~~~~~~~~~~~~~~~~
@@ -118,7 +119,8 @@ An exact tie always makes the detection weak, because then
 ``s2 - score(b)`` is 0, so the tie rule never reaches the record.
 
 The pass tests one hypothesis per cycle, ``2K + 1`` cycles per detection
-back to back, and a pipeline of a few cycles at its end. Every list entry gets
+back to back, and a detection's result comes at most 16 cycles after its last
+hypothesis. Every list entry gets
 exactly one result, in list order, and the pass ends after the last one.
 
 Pass order
