@@ -10,4 +10,5 @@ rtl/cfar/mrs_cfar_os.sv
 rtl/cfar/mrs_cfar_detect.sv
 rtl/cfar/mrs_cfar_select.sv
 rtl/cfar/mrs_cfar_list.sv
+rtl/cfar/mrs_cfar_vel.sv
 rtl/cfar/mrs_cfar.sv

@@ -30,7 +30,8 @@ module mrs_cfar
         mrs_stage_if.monitor angle_stage,
         mrs_nci_if.cfar      nci,
         mrs_hs_if.source     det,
-        mrs_evt_if.cfar      evt
+        mrs_evt_if.cfar      evt,
+        mrs_vel_if.cfar      vel
 );
 
   typedef enum logic [2:0] {
@@ -39,6 +40,7 @@ module mrs_cfar
     ST_SELECT,
     ST_WALK,
     ST_FINAL,
+    ST_VEL,
     ST_DONE
   } state_e;
 
@@ -96,11 +98,18 @@ module mrs_cfar
   logic                       cell_last;
   logic                       cell_hit;
   mrs_det_t                   cell_det;
+  logic     [      NCI_W-1:0] cell_entry;
   logic     [      KEY_W-1:0] cell_key;
 
   // List writes
   logic                       list_wr;
   logic     [  DET_IDX_W-1:0] list_addr;
+
+  // Velocity passes
+  logic                       vel_enabled;
+  logic                       vel_no_map;
+  logic                       vel_start;
+  logic                       vel_finished;
 
   // Latch the frame settings; training counts are clamped to 1 to 8
   always_ff @(posedge clk) begin
@@ -124,15 +133,6 @@ module mrs_cfar
       scale         <= cfg.ctx[stage.slot].cfar_scale;
     end
   end
-
-  function automatic logic [TRAIN_W-1:0] clamp_train(logic [TRAIN_W-1:0] value);
-    if (value == '0) begin
-      return TRAIN_W'(1);
-    end else if (value > TRAIN_W'(TRAIN_SIDE_MAX)) begin
-      return TRAIN_W'(TRAIN_SIDE_MAX);
-    end
-    return value;
-  endfunction
 
   assign reach = REACH_W'(guard_doppler) + train_doppler;
 
@@ -160,7 +160,7 @@ module mrs_cfar
               pass  <= '0;
               state <= ST_SELECT;
             end else begin
-              state <= ST_DONE;
+              state <= vel_enabled ? ST_VEL : ST_DONE;
             end
           end
         end
@@ -177,6 +177,11 @@ module mrs_cfar
         end
         ST_FINAL: begin
           if (cell_last) begin
+            state <= vel_enabled ? ST_VEL : ST_DONE;
+          end
+        end
+        ST_VEL: begin
+          if (vel_finished) begin
             state <= ST_DONE;
           end
         end
@@ -218,19 +223,63 @@ module mrs_cfar
     end
   end
 
+  // Velocity passes once the list is final
+  logic                         vel_rd;
+  logic         [DET_IDX_W-1:0] vel_rd_addr;
+  mrs_vel_req_t                 vel_req;
+  logic                         res_wr;
+  logic         [DET_IDX_W-1:0] res_wr_addr;
+  mrs_vel_res_t                 res_wr_data;
+  logic                         dilate_start;
+  logic                         dilate_rd;
+  logic                         dilate_last;
+
+  assign vel_start = vel_enabled && cell_last
+                  && (((state == ST_FIRST) && ((found + DET_CNT_W'(cell_hit)) <= DET_CNT_W'(DET_MAX)))
+                      || (state == ST_FINAL));
+
+  mrs_cfar_vel u_vel (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .stage_start  (stage.start),
+    .stage_vel    (cfg.ctx[stage.slot].vel),
+    .stage_aborted(stage.aborted),
+    .enabled      (vel_enabled),
+    .no_map       (vel_no_map),
+    .start        (vel_start),
+    .length       (length),
+    .finished     (vel_finished),
+    .list_rd      (vel_rd),
+    .list_rd_addr (vel_rd_addr),
+    .list_req     (vel_req),
+    .res_wr       (res_wr),
+    .res_wr_addr  (res_wr_addr),
+    .res_wr_data  (res_wr_data),
+    .scan_start   (dilate_start),
+    .scan_rd      (dilate_rd),
+    .scan_last    (dilate_last),
+    .scan_row     (rd_row),
+    .scan_col     (rd_col),
+    .map_entry    (role_data[REACH]),
+    .vel          (vel)
+  );
+
   // Map scan
   mrs_cfar_scan u_scan (
-    .clk     (clk),
-    .rst_n   (rst_n),
-    .start   (pass_start),
-    .n_range (n_range),
-    .reach   (reach),
-    .rd_valid(rd_valid),
-    .rd_row  (rd_row),
-    .rd_col  (rd_col),
-    .eval    (rd_eval),
-    .eval_col(rd_eval_col),
-    .last    (rd_last)
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .start      (pass_start || dilate_start),
+    .dilate     (dilate_start),
+    .n_range    (n_range),
+    .reach      (reach),
+    .rd_valid   (rd_valid),
+    .rd_row     (rd_row),
+    .rd_col     (rd_col),
+    .eval       (rd_eval),
+    .eval_col   (rd_eval_col),
+    .last       (rd_last),
+    .dilate_rd  (dilate_rd),
+    .dilate_last(dilate_last)
   );
 
   mrs_cfar_map u_map (
@@ -330,7 +379,8 @@ module mrs_cfar
     .order_stat      (order_stat),
     .out_last        (cell_last),
     .out_hit         (cell_hit),
-    .out_det         (cell_det)
+    .out_det         (cell_det),
+    .out_entry       (cell_entry)
   );
 
   // Detections of the pass in scan order
@@ -385,16 +435,34 @@ module mrs_cfar
   assign length = (total > DET_CNT_W'(DET_MAX)) ? LEN_W'(DET_MAX) : LEN_W'(total);
 
   mrs_cfar_list u_list (
-    .clk    (clk),
-    .rst_n  (rst_n),
-    .wr     (list_wr),
-    .wr_addr(list_addr),
-    .wr_data(cell_det),
-    .send   (angle_stage.start),
-    .length (length),
-    .total  (total),
-    .drops  (drops),
-    .det    (det)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .wr          (list_wr),
+    .wr_addr     (list_addr),
+    .wr_data     (cell_det),
+    .wr_entry    (cell_entry),
+    .pass_rd     (vel_rd),
+    .pass_rd_addr(vel_rd_addr),
+    .pass_req    (vel_req),
+    .res_wr      (res_wr),
+    .res_wr_addr (res_wr_addr),
+    .res_wr_data (res_wr_data),
+    .send        (angle_stage.start),
+    .length      (length),
+    .total       (total),
+    .drops       (drops),
+    .vel_on      (vel_enabled),
+    .vel_no_map  (vel_no_map),
+    .det         (det)
   );
+
+  function automatic logic [TRAIN_W-1:0] clamp_train(logic [TRAIN_W-1:0] value);
+    if (value == '0) begin
+      return TRAIN_W'(1);
+    end else if (value > TRAIN_W'(TRAIN_SIDE_MAX)) begin
+      return TRAIN_W'(TRAIN_SIDE_MAX);
+    end
+    return value;
+  endfunction
 
 endmodule

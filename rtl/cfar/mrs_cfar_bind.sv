@@ -25,3 +25,36 @@ bind mrs_cfar mrs_cfar_chk u_cfar_chk (
   .det_ready  (det.ready),
   .det_data   (det.data)
 );
+
+bind mrs_cfar mrs_cfar_vel_chk u_cfar_vel_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .stage_start  (stage.start),
+  .stage_done   (stage.done),
+  .stage_vel    (cfg.ctx[stage.slot].vel),
+  .stage_aborted(stage.aborted),
+  .stage_rows   (cfg.ctx[stage.slot].n_range),
+  .angle_start  (angle_stage.start),
+  .nci_wr       (nci.wr),
+  .nci_addr     (nci.addr),
+  .nci_data     (nci.data),
+  .vel_pass     (state == ST_VEL),
+  .list_wr      (list_wr),
+  .list_addr    (list_addr),
+  .list_det     (cell_det),
+  .list_entry   (cell_entry),
+  .length       (length),
+  .req_dropped  (u_vel.rd_pending && !u_vel.queue_ready),
+  .req_valid    (vel.req_valid),
+  .req_ready    (vel.req_ready),
+  .req          (vel.req),
+  .res_valid    (vel.res_valid),
+  .res          (vel.res),
+  .cell_valid   (vel.cell_valid),
+  .cell_data    (vel.cell_data),
+  .dilate_done  (vel.dilate_done),
+  .no_map       (vel.no_map),
+  .det_valid    (det.valid),
+  .det_ready    (det.ready),
+  .det_data     (det.data)
+);

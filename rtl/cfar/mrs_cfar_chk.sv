@@ -90,10 +90,11 @@ module mrs_cfar_chk
   assert property (@(posedge clk) disable iff (!rst_n) det_valid |-> angle_busy);
   a_entry_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    det_valid && !det_data.is_end |-> (det_data.total == '0) && (det_data.drops == '0));
+    det_valid && !det_data.is_end |-> (det_data.total == '0) && (det_data.drops == '0)
+                                      && !det_data.vel_no_map);
   a_end_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
-    det_valid && det_data.is_end |-> (det_data.det == '0));
+    det_valid && det_data.is_end |-> (det_data.det == '0) && (det_data.vel == '0));
 
   // Scan restarts only between passes
   a_pass_start :

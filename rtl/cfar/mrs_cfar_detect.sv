@@ -43,19 +43,19 @@ module mrs_cfar_detect
   // Result
   output logic     out_last,
   output logic     out_hit,
-  output mrs_det_t out_det
+  output mrs_det_t out_det,
+
+  // Own map entry of the detection
+  output logic [NCI_W-1:0] out_entry
 );
 
+  // Tags carried beside the arithmetic
   typedef struct packed {
     logic [RANGE_W-1:0]   row;
     logic [DOPPLER_W-1:0] col;
+    logic [NCI_W-1:0]     entry;
     logic                 peak;
   } tag_t;
-
-  typedef struct packed {
-    tag_t             tag;
-    logic [NCI_W-1:0] cell_entry;
-  } early_t;
 
   typedef struct packed {
     tag_t               tag;
@@ -109,45 +109,45 @@ module mrs_cfar_detect
     return value;
   endfunction
 
-  logic   [  DEPTH-1:0] eval_q;
-  logic   [  DEPTH-1:0] last_q;
-  early_t               early_q              [EARLY];
-  logic                 peak;
-  late_t                select_q;
-  logic   [  SUM_W-1:0] base;
-  logic   [SCALE_W-1:0] recip;
-  logic   [COUNT_W-1:0] count_q;
-  logic   [  SIG_W-1:0] stat_sig;
-  logic   [SHIFT_W-1:0] stat_shift;
-  logic   [  LIN_W-1:0] stat_power;
-  logic   [  SIG_W-1:0] cell_sig;
-  logic   [SHIFT_W-1:0] cell_shift;
-  logic   [  LOG_W-1:0] cell_log;
-  late_t                late_q               [ LATE];
-  logic   [ PROD_W-1:0] threshold;
-  logic   [ PROD_W-1:0] mean_wide;
-  logic                 unused_mean_fraction;
-  logic   [ PROD_W-1:0] scaled;
-  logic   [ PROD_W-1:0] scaled_q;
-  logic   [ MEAN_W-1:0] mean_q;
-  logic   [  POS_W-1:0] mean_pos;
-  logic   [  POS_W-1:0] mean_pos_q;
-  tag_t                 shift_tag_q;
-  logic   [  NCI_W-1:0] shift_stat_q;
-  logic   [  LOG_W-1:0] shift_log_q;
-  logic   [ CELL_W-1:0] shift_scaled_q;
-  logic   [  NCI_W-1:0] noise_ca;
-  logic   [  NCI_W-1:0] noise_q;
-  logic                 pass_q;
-  tag_t                 noise_tag_q;
-  logic   [  LOG_W-1:0] noise_cell_log_q;
-  logic   [  LOG_W-1:0] noise_log;
-  logic   [  LOG_W-1:0] noise_log_q;
-  tag_t                 log_tag_q;
-  logic   [  LOG_W-1:0] log_cell_log_q;
-  logic                 pass_log_q;
-  logic   [  NCI_W-1:0] noise_log_entry_q;
-  logic   [    LOG_W:0] snr_diff;
+  logic  [  DEPTH-1:0] eval_q;
+  logic  [  DEPTH-1:0] last_q;
+  tag_t                early_q              [EARLY];
+  logic                peak;
+  late_t               select_q;
+  logic  [  SUM_W-1:0] base;
+  logic  [SCALE_W-1:0] recip;
+  logic  [COUNT_W-1:0] count_q;
+  logic  [  SIG_W-1:0] stat_sig;
+  logic  [SHIFT_W-1:0] stat_shift;
+  logic  [  LIN_W-1:0] stat_power;
+  logic  [  SIG_W-1:0] cell_sig;
+  logic  [SHIFT_W-1:0] cell_shift;
+  logic  [  LOG_W-1:0] cell_log;
+  late_t               late_q               [ LATE];
+  logic  [ PROD_W-1:0] threshold;
+  logic  [ PROD_W-1:0] mean_wide;
+  logic                unused_mean_fraction;
+  logic  [ PROD_W-1:0] scaled;
+  logic  [ PROD_W-1:0] scaled_q;
+  logic  [ MEAN_W-1:0] mean_q;
+  logic  [  POS_W-1:0] mean_pos;
+  logic  [  POS_W-1:0] mean_pos_q;
+  tag_t                shift_tag_q;
+  logic  [  NCI_W-1:0] shift_stat_q;
+  logic  [  LOG_W-1:0] shift_log_q;
+  logic  [ CELL_W-1:0] shift_scaled_q;
+  logic  [  NCI_W-1:0] noise_ca;
+  logic  [  NCI_W-1:0] noise_q;
+  logic                pass_q;
+  tag_t                noise_tag_q;
+  logic  [  LOG_W-1:0] noise_cell_log_q;
+  logic  [  LOG_W-1:0] noise_log;
+  logic  [  LOG_W-1:0] noise_log_q;
+  tag_t                log_tag_q;
+  logic  [  LOG_W-1:0] log_cell_log_q;
+  logic                pass_log_q;
+  logic  [  NCI_W-1:0] noise_log_entry_q;
+  logic  [    LOG_W:0] snr_diff;
 
   // Local maximum over the 3 x 3 neighbourhood
   always_comb begin
@@ -176,10 +176,10 @@ module mrs_cfar_detect
 
   // Hold the cell until the estimates arrive
   always_ff @(posedge clk) begin
-    early_q[0].tag.row    <= in_row;
-    early_q[0].tag.col    <= in_col;
-    early_q[0].tag.peak   <= peak;
-    early_q[0].cell_entry <= cell_entry;
+    early_q[0].row   <= in_row;
+    early_q[0].col   <= in_col;
+    early_q[0].entry <= cell_entry;
+    early_q[0].peak  <= peak;
     for (int i = 1; i < EARLY; i++) begin
       early_q[i] <= early_q[i-1];
     end
@@ -193,7 +193,7 @@ module mrs_cfar_detect
   );
 
   mrs_cfar_decode u_cell_decode (
-    .entry      (early_q[EARLY-1].cell_entry),
+    .entry      (early_q[EARLY-1].entry),
     .significand(cell_sig),
     .shift      (cell_shift)
   );
@@ -222,7 +222,7 @@ module mrs_cfar_detect
 
   always_ff @(posedge clk) begin
     count_q              <= os_mode ? COUNT_W'(1) : train_count;
-    select_q.tag         <= early_q[EARLY-1].tag;
+    select_q.tag         <= early_q[EARLY-1];
     select_q.order_stat  <= order_stat;
     select_q.cell_log    <= cell_log;
     select_q.cell_shift  <= cell_shift;
@@ -356,6 +356,7 @@ module mrs_cfar_detect
     out_det.range   <= log_tag_q.row;
     out_det.doppler <= log_tag_q.col;
     out_det.noise   <= noise_log_entry_q;
+    out_entry       <= log_tag_q.entry;
     if (snr_diff[LOG_W]) begin
       out_det.snr <= '0;
     end else if (snr_diff[LOG_W-1:SNR_W] != '0) begin

@@ -15,12 +15,25 @@ module mrs_cfar_list
   input logic                     wr,
   input logic     [DET_IDX_W-1:0] wr_addr,
   input mrs_det_t                 wr_data,
+  input logic     [    NCI_W-1:0] wr_entry,
+
+  // Reads of the disambiguation pass, one cycle of latency
+  input  logic                         pass_rd,
+  input  logic         [DET_IDX_W-1:0] pass_rd_addr,
+  output mrs_vel_req_t                 pass_req,
+
+  // Velocity results in list order
+  input logic                         res_wr,
+  input logic         [DET_IDX_W-1:0] res_wr_addr,
+  input mrs_vel_res_t                 res_wr_data,
 
   // Stream of a final list
   input logic                            send,
   input logic            [    LEN_W-1:0] length,
   input logic            [DET_CNT_W-1:0] total,
   input logic            [DET_CNT_W-1:0] drops,
+  input logic                            vel_on,
+  input logic                            vel_no_map,
         mrs_hs_if.source                 det
 );
 
@@ -30,13 +43,25 @@ module mrs_cfar_list
     SEND_END
   } send_e;
 
+  typedef struct packed {
+    logic [NCI_W-1:0] entry;
+    mrs_det_t         det;
+  } word_t;
+
   send_e                         state;
   logic         [     LEN_W-1:0] rd_next;
   logic                          rd_issue;
   logic                          rd_pending;
-  mrs_det_t                      rd_data;
+  word_t                         rd_word;
+  mrs_vel_res_t                  rd_res;
   logic                          ram_en;
   logic         [ DET_IDX_W-1:0] ram_addr;
+  logic         [ DET_IDX_W-1:0] read_addr;
+  word_t                         ram_wdata;
+  logic                          res_en;
+  logic         [ DET_IDX_W-1:0] res_addr;
+  logic                          send_vel;
+  logic                          send_no_map;
   mrs_det_msg_t                  push_msg;
   logic                          push;
   logic                          fifo_ready;
@@ -51,35 +76,65 @@ module mrs_cfar_list
   assign rd_issue     = (state == SEND_ENTRIES) && (rd_next != length) && room;
   assign end_push     = (state == SEND_END) && !rd_pending && fifo_ready;
 
-  // List RAM; passes and the stream never overlap
-  assign ram_en       = wr || rd_issue;
-  assign ram_addr     = wr ? wr_addr : rd_next[DET_IDX_W-1:0];
+  // List RAM; passes, the disambiguation reads and the stream never overlap
+  assign read_addr    = pass_rd ? pass_rd_addr : rd_next[DET_IDX_W-1:0];
+  assign ram_en       = wr || pass_rd || rd_issue;
+  assign ram_addr     = wr ? wr_addr : read_addr;
+  assign ram_wdata    = '{entry: wr_entry, det: wr_data};
 
   mrs_ram_1p #(
     .DEPTH(DET_MAX),
-    .WIDTH($bits(mrs_det_t))
+    .WIDTH($bits(word_t))
   ) u_list (
     .clk  (clk),
     .en   (ram_en),
     .we   (wr),
     .addr (ram_addr),
-    .wdata(wr_data),
-    .rdata(rd_data)
+    .wdata(ram_wdata),
+    .rdata(rd_word)
+  );
+
+  // Request of the disambiguation pass from the word read
+  assign pass_req = '{
+      range: rd_word.det.range,
+      doppler: rd_word.det.doppler,
+      noise: rd_word.det.noise,
+      entry: rd_word.entry
+    };
+
+  // Result RAM, read beside the list word
+  assign res_en = res_wr || rd_issue;
+  assign res_addr = res_wr ? res_wr_addr : rd_next[DET_IDX_W-1:0];
+
+  mrs_ram_1p #(
+    .DEPTH(DET_MAX),
+    .WIDTH($bits(mrs_vel_res_t))
+  ) u_results (
+    .clk  (clk),
+    .en   (res_en),
+    .we   (res_wr),
+    .addr (res_addr),
+    .wdata(res_wr_data),
+    .rdata(rd_res)
   );
 
   // Read entries in order, then the end marker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= SEND_IDLE;
-      rd_next    <= '0;
-      rd_pending <= 1'b0;
+      state       <= SEND_IDLE;
+      rd_next     <= '0;
+      rd_pending  <= 1'b0;
+      send_vel    <= 1'b0;
+      send_no_map <= 1'b0;
     end else begin
       rd_pending <= rd_issue;
       case (state)
         SEND_IDLE: begin
           if (send) begin
-            state   <= SEND_ENTRIES;
-            rd_next <= '0;
+            state       <= SEND_ENTRIES;
+            rd_next     <= '0;
+            send_vel    <= vel_on;
+            send_no_map <= vel_no_map;
           end
         end
         SEND_ENTRIES: begin
@@ -101,15 +156,20 @@ module mrs_cfar_list
     end
   end
 
-  // Entry or end marker into the output queue
+  // Entry or end marker into the output queue. The result RAM holds stale
+  // words for a frame without the passes, so its fields are cleared then.
   always_comb begin
     push_msg = '0;
     if (rd_pending) begin
-      push_msg.det = rd_data;
+      push_msg.det = rd_word.det;
+      if (send_vel) begin
+        push_msg.vel = rd_res;
+      end
     end else begin
-      push_msg.is_end = 1'b1;
-      push_msg.total  = total;
-      push_msg.drops  = drops;
+      push_msg.is_end     = 1'b1;
+      push_msg.vel_no_map = send_no_map;
+      push_msg.total      = total;
+      push_msg.drops      = drops;
     end
   end
 

@@ -38,6 +38,7 @@ module cfar_formal
   mrs_stage_if angle_stage ();
   mrs_nci_if nci ();
   mrs_evt_if evt ();
+  mrs_vel_if vel ();
   mrs_hs_if #(.W($bits(mrs_det_msg_t))) det (.clk(clk), .rst_n(rst_n));
 
   mrs_cfar u_cfar (
@@ -48,7 +49,8 @@ module cfar_formal
     .angle_stage(angle_stage),
     .nci        (nci),
     .det        (det),
-    .evt        (evt)
+    .evt        (evt),
+    .vel        (vel)
   );
 
   // Settings, which the stand-in datapath ignores
@@ -62,6 +64,13 @@ module cfar_formal
   assign nci.addr  = '0;
   assign nci.data  = '0;
   assign det.ready = det_ready;
+
+  // Velocity disambiguation is off in every context, so its link stays idle
+  assign vel.req_ready   = 1'b1;
+  assign vel.res_valid   = 1'b0;
+  assign vel.res         = '0;
+  assign vel.dilate_done = 1'b0;
+  assign vel.no_map      = 1'b0;
 
   //--------------------------------------------------------------------------
   // Detection, then the angle stage that streams the list

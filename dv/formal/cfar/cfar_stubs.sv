@@ -1,6 +1,7 @@
 // Small map model in place of the CFAR datapath
 
-// Scan with one read per cell, every cell evaluated, in row order
+// Scan with one read per cell, every cell evaluated, in row order. The proof
+// runs with velocity disambiguation off, so no dilation scan is asked for
 module mrs_cfar_scan
   import mrs_pkg::*;
 #(
@@ -11,6 +12,7 @@ module mrs_cfar_scan
   input  logic                 clk,
   input  logic                 rst_n,
   input  logic                 start,
+  input  logic                 dilate,
   input  logic [   ROWS_W-1:0] n_range,
   input  logic [  REACH_W-1:0] reach,
   output logic                 rd_valid,
@@ -18,7 +20,9 @@ module mrs_cfar_scan
   output logic [DOPPLER_W-1:0] rd_col,
   output logic                 eval,
   output logic [DOPPLER_W-1:0] eval_col,
-  output logic                 last
+  output logic                 last,
+  output logic                 dilate_rd,
+  output logic                 dilate_last
 );
 
   logic running_q;
@@ -43,6 +47,8 @@ module mrs_cfar_scan
   assign eval     = running_q;
   assign eval_col = '0;
   assign last     = running_q && (row_q == RANGE_W'(CELLS - 1));
+  assign dilate_rd   = 1'b0;
+  assign dilate_last = 1'b0;
 
 endmodule
 
@@ -203,7 +209,8 @@ module mrs_cfar_detect
   input  logic [     NCI_W-1:0] order_stat,
   output logic                  out_last,
   output logic                  out_hit,
-  output mrs_det_t              out_det
+  output mrs_det_t              out_det,
+  output logic [     NCI_W-1:0] out_entry
 );
 
   logic [CELLS-1:0]       hit_table;
@@ -223,6 +230,7 @@ module mrs_cfar_detect
     out_det       <= '0;
     out_det.range <= in_row;
     out_det.snr   <= snr_table[in_row*SNR_W+:SNR_W];
+    out_entry     <= '0;
   end
 
 endmodule

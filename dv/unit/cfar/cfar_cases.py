@@ -246,6 +246,16 @@ def aborted(rng, spec):
     return [frame]
 
 
+def flat(rng, spec):
+    """Equal entries everywhere, so that no cell passes the threshold."""
+    n_range = spec.get("n_range", 6)
+    level = model.encode(1 << rng.randint(4, 30))
+    grid = [[level] * N_DOPPLER for _ in range(n_range)]
+    frame = dict(n_range=n_range, ctrl=CTRL_DEFAULT, scale=SCALE_DEFAULT, grid=grid)
+    require(not model.detect(grid, n_range, CTRL_DEFAULT, SCALE_DEFAULT), "flat map detects")
+    return [frame]
+
+
 SCENARIOS = {
     "strong_target": strong_target,
     "plateaus": plateaus,
@@ -256,7 +266,14 @@ SCENARIOS = {
     "random": random_frames,
     "overflow": overflow,
     "aborted": aborted,
+    "flat": flat,
 }
+
+# Velocity pass settings of a case: feature, the unit's no_map, link timing and
+# the pass in which a reset comes (0 none, 1 requests, 2 dilation cells, 3 the
+# wait for dilate_done)
+VEL_KEYS = (("vel", 0), ("no_map", 0), ("vel_ready", 70), ("res_delay", 8),
+            ("dilate_delay", 6), ("vel_reset", 0))
 
 
 def write_frames(frames, out):
@@ -266,17 +283,28 @@ def write_frames(frames, out):
         is_aborted = frame.get("aborted", 0)
         found, total, drops = model.detection_list(
             frame["grid"], n_range, frame["ctrl"], frame["scale"], is_aborted)
-        out.write("frame %d %08x %04x %d %d %d %d %d %d\n" % (
+        vel = frame["vel"]
+        passes = model.velocity_passes(vel, is_aborted)
+        no_map = model.end_no_map(vel, is_aborted, frame["no_map"])
+        cells = model.scan_cells(frame["grid"], n_range)
+        if frame["vel_reset"]:
+            require(passes, "reset in a velocity pass of a frame without the passes")
+            require(frame["vel_reset"] != 1 or found, "reset among the requests of an empty list")
+        out.write("frame %d %08x %04x %d %d %d %d %d %d" % (
             n_range, frame["ctrl"], frame["scale"], is_aborted,
             frame["ready"], frame["reset_at"], len(found), total, drops))
+        out.write(" %d %d %d %d %d %d %d %d %d\n" % (
+            vel, frame["no_map"], passes, no_map, len(cells), frame["vel_ready"],
+            frame["res_delay"], frame["dilate_delay"], frame["vel_reset"]))
         for row in frame["grid"]:
             out.write(" ".join("%04x" % v for v in row) + "\n")
-        for det in found:
-            out.write("%d %d %d %04x\n" % det)
+        for det, entry in zip(found, model.own_entries(frame["grid"], found)):
+            out.write("%d %d %d %04x %04x\n" % (det + (entry,)))
         print("cfar_cases: frame %d: %s N_r %d ctrl %08x scale %04x -> %d listed,"
-              " total %d, drops %d" % (index, frame["name"], n_range,
-                                       frame["ctrl"], frame["scale"],
-                                       len(found), total, drops))
+              " total %d, drops %d%s" % (index, frame["name"], n_range,
+                                         frame["ctrl"], frame["scale"],
+                                         len(found), total, drops,
+                                         ", velocity passes" if passes else ""))
 
 
 def main():
@@ -296,6 +324,8 @@ def main():
             frame["name"] = spec["scenario"]
             frame["ready"] = spec.get("ready", 70)
             frame["reset_at"] = spec.get("reset_at", 0)
+            for key, default in VEL_KEYS:
+                frame[key] = spec.get(key, default)
         frames.extend(built)
 
     with open(args.output, "w") as out:

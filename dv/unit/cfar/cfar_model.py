@@ -140,3 +140,29 @@ def detection_list(grid, n_range, ctrl, scale, aborted=False):
                   for index, det in enumerate(found))
     kept = sorted(index for _, index in keys[-LIST_MAX:])
     return [found[i] for i in kept], total, total - LIST_MAX
+
+
+def own_entries(grid, found):
+    """Map entry of each listed detection, sent with its disambiguation request."""
+    return [grid[row][col] for row, col, _, _ in found]
+
+
+def scan_cells(grid, n_range):
+    """Cells of the dilation pass in scan order as (range, doppler, value, last)."""
+    cells = []
+    for row in range(n_range):
+        for col in range(N_DOPPLER):
+            cells.append((row, col, grid[row][col], False))
+    row, col, value, _ = cells[-1]
+    cells[-1] = (row, col, value, True)
+    return cells
+
+
+def velocity_passes(vel, aborted):
+    """A frame runs both velocity passes when the feature is on and it is not aborted."""
+    return bool(vel) and not aborted
+
+
+def end_no_map(vel, aborted, no_map):
+    """vel_no_map of the end marker, from the unit's no_map seen in the stage."""
+    return bool(vel) and (bool(aborted) or bool(no_map))

@@ -8,7 +8,10 @@ CFAR_SRCS  := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/cfar/cfar.f) \
 
 UNIT_TESTS += test-cfar
 
-.PHONY: test-cfar test-cfar-full
+.PHONY: lint-cfar test-cfar test-cfar-full
+
+lint-cfar:
+	$(call lint_unit,cfar)
 
 $(CFAR_SIM): $(CFAR_SRCS) dv/unit/cfar/unit.mk
 	@echo "== cfar: build"
@@ -20,9 +23,13 @@ $(CFAR_BUILD)/%.frames: dv/tests/cases/cfar_%.json dv/unit/cfar/cfar_cases.py dv
 	@mkdir -p $(CFAR_BUILD)
 	PYTHONDONTWRITEBYTECODE=1 $(PYTHON) dv/unit/cfar/cfar_cases.py $< $@
 
-test-cfar: $(CFAR_SIM) $(CFAR_BUILD)/ci.frames
+# Frames with velocity disambiguation off, then frames with the feature on
+# against a stand-in of the velocity unit
+test-cfar: $(CFAR_SIM) $(CFAR_BUILD)/ci.frames $(CFAR_BUILD)/vel.frames
 	@echo "== cfar: run"
 	$(CFAR_SIM) +frames=$(CFAR_BUILD)/ci.frames $(VL_RUN)
+	@echo "== cfar: velocity pass run"
+	$(CFAR_SIM) +frames=$(CFAR_BUILD)/vel.frames $(VL_RUN)
 
 # Full-size maps and overflow, outside the CI set
 test-cfar-full: $(CFAR_SIM) $(CFAR_BUILD)/full.frames
