@@ -12,6 +12,7 @@ rtl/assert/mrs_bfp_bind.sv
 -f rtl/mem/assert.f
 -f rtl/doppler/assert.f
 -f rtl/cfar/assert.f
+-f rtl/vel/assert.f
 -f rtl/snap/assert.f
 -f rtl/bf/assert.f
 -f rtl/dml/assert.f

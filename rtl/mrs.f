@@ -40,4 +40,5 @@ rtl/common/mrs_bfp_dec.sv
 -f rtl/dml/dml.f
 -f rtl/dmle/dmle.f
 -f rtl/pcw/pcw.f
+-f rtl/vel/vel.f
 rtl/top/mrs_top.sv

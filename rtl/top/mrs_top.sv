@@ -63,7 +63,7 @@ module mrs_top
   // Register the block reset once per unit. Either reset input clears the
   // units from the next cycle on, and the AXI port guard also takes axi_rst_n
   // directly.
-  localparam int unsigned UNITS = 12;
+  localparam int unsigned UNITS = 13;
 
   logic ctrl_rst_n;
   logic ingest_rst_n;
@@ -71,6 +71,7 @@ module mrs_top
   logic mem_rst_n;
   logic doppler_rst_n;
   logic cfar_rst_n;
+  logic vel_rst_n;
   logic snap_rst_n;
   logic bf_rst_n;
   logic dml1_rst_n;
@@ -85,8 +86,8 @@ module mrs_top
     .rst_n     (rst_n),
     .axi_rst_n (axi_rst_n),
     .unit_rst_n({ctrl_rst_n, ingest_rst_n, range_fft_rst_n, mem_rst_n, doppler_rst_n,
-                 cfar_rst_n, snap_rst_n, bf_rst_n, dml1_rst_n, dml2_rst_n, dmle_rst_n,
-                 pcw_rst_n})
+                 cfar_rst_n, vel_rst_n, snap_rst_n, bf_rst_n, dml1_rst_n, dml2_rst_n,
+                 dmle_rst_n, pcw_rst_n})
   );
 
   // Links between units
@@ -100,6 +101,7 @@ module mrs_top
   mrs_stage_if detect_stage ();
   mrs_stage_if angle_stage ();
   mrs_nci_if   nci ();
+  mrs_vel_if   vel ();
   mrs_wr_if    rc_wr ();
   mrs_rd_if    tile_rd ();
   mrs_wr_if    dc_wr ();
@@ -268,7 +270,16 @@ module mrs_top
     .angle_stage(angle_stage),
     .nci        (nci),
     .det        (det),
-    .evt        (evt)
+    .evt        (evt),
+    .vel        (vel)
+  );
+
+  mrs_vel u_vel (
+    .clk  (clk),
+    .rst_n(vel_rst_n),
+    .cfg  (cfg),
+    .stage(detect_stage),
+    .vel  (vel)
   );
 
   // Angle stage
