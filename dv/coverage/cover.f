@@ -2,6 +2,7 @@ dv/coverage/mrs_top_cover.sv
 dv/coverage/mrs_ddm_cover.sv
 dv/coverage/mrs_dmle_cover.sv
 dv/coverage/mrs_dmle_pairs_cover.sv
+dv/coverage/mrs_vel_cover.sv
 dv/coverage/mrs_ingest_cover.sv
 dv/coverage/mrs_cfar_cover.sv
 dv/coverage/mrs_dml_cover.sv

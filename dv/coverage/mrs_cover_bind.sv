@@ -71,6 +71,25 @@ bind mrs_top mrs_dmle_cover u_dmle_cover (
   .res_data   (dmle_res.data)
 );
 
+bind mrs_top mrs_vel_cover u_vel_cover (
+  .clk           (clk),
+  .rst_n         (vel_rst_n),
+  .detect_start  (detect_stage.start),
+  .detect_slot   (detect_stage.slot),
+  .detect_aborted(detect_stage.aborted),
+  .ctx_vel       ({cfg.ctx[1].vel, cfg.ctx[0].vel}),
+  .ctx_ddm       ({cfg.ctx[1].ddm, cfg.ctx[0].ddm}),
+  .no_map        (vel.no_map),
+  .res_valid     (vel.res_valid),
+  .res           (vel.res),
+  .row_outside   (u_vel.hyp_valid && !u_vel.hyp.in_range && !vel.no_map),
+  .angle_start   (angle_stage.start),
+  .angle_slot    (angle_stage.slot),
+  .det_valid     (det.valid),
+  .det_ready     (det.ready),
+  .det_data      (det.data)
+);
+
 bind mrs_ingest_rx mrs_ingest_cover u_cover (
   .clk                   (clk),
   .rst_n                 (rst_n),
