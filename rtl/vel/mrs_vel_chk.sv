@@ -140,6 +140,8 @@ module mrs_vel_chk
   a_no_request_in_dilation :
   assert property (@(posedge clk) disable iff (!rst_n)
     dilate_busy || cell_valid |-> !req_valid && !req_ready);
+  a_no_request_at_start :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_start |-> !req_valid);
   a_start_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage_start |-> !dilate_busy && outstanding == '0);
