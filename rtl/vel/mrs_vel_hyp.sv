@@ -152,10 +152,13 @@ module mrs_vel_hyp
   end
 
   // Row of the previous frame
+  logic signed [SHIFT_ROW_W-1:0] own_row;
+
+  assign own_row = SHIFT_ROW_W'(signed'({1'b0, side_q[MUL_LATENCY+1].range}));
+
   always_ff @(posedge clk) begin
     shift_col_q <= col_q;
-    shift_row_q <= SHIFT_ROW_W'(signed'({1'b0, side_q[MUL_LATENCY+1].range})) - SHIFT_ROW_W'(
-        migration_q);
+    shift_row_q <= own_row - SHIFT_ROW_W'(migration_q);
   end
 
   // Range check against the kept frame's rows, then the read
