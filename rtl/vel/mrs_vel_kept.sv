@@ -19,65 +19,57 @@ module mrs_vel_kept
   output logic [      NCI_W-1:0] rd_data
 );
 
-  logic [     BANK_W-1:0] access_bank;
-  logic [BANK_ADDR_W-1:0] access_word;
-  logic                   bank_en     [BANKS];
-  logic [KEPT_WORD_W-1:0] bank_rdata  [BANKS];
+  localparam int unsigned GROUP_ADDR_W = KEPT_ADDR_W - GROUP_W;
+  localparam int unsigned GROUP_DEPTH = GROUP_BANKS * BANK_DEPTH;
+
+  logic [     GROUP_W-1:0] access_group;
+  logic [GROUP_ADDR_W-1:0] access_word;
+  logic                    group_en     [GROUPS];
+  logic [ KEPT_WORD_W-1:0] group_rdata  [GROUPS];
 
   // Writes and reads never meet, so one address serves both
-  assign access_bank = wr_en ? wr_addr[KEPT_ADDR_W-1-:BANK_W] : rd_addr[KEPT_ADDR_W-1-:BANK_W];
-  assign access_word = wr_en ? wr_addr[BANK_ADDR_W-1:0] : rd_addr[BANK_ADDR_W-1:0];
+  assign access_group = wr_en ? wr_addr[KEPT_ADDR_W-1-:GROUP_W] : rd_addr[KEPT_ADDR_W-1-:GROUP_W];
+  assign access_word  = wr_en ? wr_addr[GROUP_ADDR_W-1:0] : rd_addr[GROUP_ADDR_W-1:0];
 
-  for (genvar b = 0; b < BANKS; b++) begin : g_bank
-    assign bank_en[b] = (wr_en || rd_en) && (access_bank == BANK_W'(b));
+  // Four groups of eight macros; each wrapper picks its bank on the cycle of the data
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    assign group_en[g] = (wr_en || rd_en) && (access_group == GROUP_W'(g));
 
     mrs_ram_1p #(
-      .DEPTH(BANK_DEPTH),
+      .DEPTH(GROUP_DEPTH),
       .WIDTH(KEPT_WORD_W)
-    ) u_bank (
+    ) u_group (
       .clk  (clk),
-      .en   (bank_en[b]),
+      .en   (group_en[g]),
       .we   (wr_en),
       .addr (access_word),
       .wdata(wr_data),
-      .rdata(bank_rdata[b])
+      .rdata(group_rdata[g])
     );
   end
 
-  // Pick the entry in two registered steps: bank and lane within a group, then the group
-  logic [ BANK_W-1:0] bank_q;
+  // Pick the entry in two registered steps: the lane of each group, then the group
   logic [ LANE_W-1:0] lane_q;
-  logic [  NCI_W-1:0] group_q     [GROUPS];
-  logic [GROUP_W-1:0] group_sel_q;
+  logic [GROUP_W-1:0] group_q;
+  logic [  NCI_W-1:0] entry_q   [GROUPS];
+  logic [GROUP_W-1:0] entry_sel_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      bank_q <= '0;
-      lane_q <= '0;
+      lane_q  <= '0;
+      group_q <= '0;
     end else if (rd_en) begin
-      bank_q <= rd_addr[KEPT_ADDR_W-1-:BANK_W];
-      lane_q <= rd_lane;
-    end
-  end
-
-  for (genvar g = 0; g < GROUPS; g++) begin : g_group
-    logic [KEPT_WORD_W-1:0] member[GROUP_BANKS];
-    logic [KEPT_WORD_W-1:0] word;
-
-    for (genvar m = 0; m < GROUP_BANKS; m++) begin : g_member
-      assign member[m] = bank_rdata[g*GROUP_BANKS+m];
-    end
-
-    assign word = member[bank_q[BANK_W-GROUP_W-1:0]];
-
-    always_ff @(posedge clk) begin
-      group_q[g] <= word[lane_q*NCI_W+:NCI_W];
+      lane_q  <= rd_lane;
+      group_q <= rd_addr[KEPT_ADDR_W-1-:GROUP_W];
     end
   end
 
   always_ff @(posedge clk) begin
-    group_sel_q <= bank_q[BANK_W-1-:GROUP_W];
-    rd_data     <= group_q[group_sel_q];
+    for (int g = 0; g < GROUPS; g++) begin
+      entry_q[g] <= group_rdata[g][lane_q*NCI_W+:NCI_W];
+    end
+    entry_sel_q <= group_q;
+    rd_data     <= entry_q[entry_sel_q];
   end
 
 endmodule

@@ -3,7 +3,7 @@
 package mrs_vel_pkg;
   import mrs_pkg::*;
 
-  // Kept map: four entries per word, 32 banks of 256 words
+  // Kept map: four entries per word, four groups of eight 256-word banks
   localparam int unsigned ROWS_W = RANGE_W + 1;
   localparam int unsigned LANES = 4;
   localparam int unsigned LANE_W = 2;
@@ -11,12 +11,9 @@ package mrs_vel_pkg;
   localparam int unsigned COL_WORD_W = DOPPLER_W - LANE_W;
   localparam int unsigned KEPT_ADDR_W = RANGE_W + COL_WORD_W;
   localparam int unsigned BANK_DEPTH = 256;
-  localparam int unsigned BANK_ADDR_W = 8;
-  localparam int unsigned BANK_W = KEPT_ADDR_W - BANK_ADDR_W;
-  localparam int unsigned BANKS = 2 ** BANK_W;
   localparam int unsigned GROUP_W = 2;
   localparam int unsigned GROUPS = 2 ** GROUP_W;
-  localparam int unsigned GROUP_BANKS = BANKS / GROUPS;
+  localparam int unsigned GROUP_BANKS = 8;
   localparam int unsigned KEPT_LATENCY = 3;
 
   // Hypothesis arithmetic
