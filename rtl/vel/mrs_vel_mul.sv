@@ -1,11 +1,12 @@
 // Pipelined signed multiplier of velocity disambiguation
 
 module mrs_vel_mul #(
-  parameter  int unsigned A_W  = 17,
-  parameter  int unsigned B_W  = 12,
-  localparam int unsigned P_W  = A_W + B_W,
-  localparam int unsigned LO_W = B_W / 2,
-  localparam int unsigned HI_W = B_W - LO_W
+  parameter  int unsigned A_W     = 17,
+  parameter  int unsigned B_W     = 12,
+  localparam int unsigned P_W     = A_W + B_W,
+  localparam int unsigned SLICE_W = 4,
+  localparam int unsigned SLICES  = (B_W + SLICE_W - 1) / SLICE_W,
+  localparam int unsigned PART_W  = A_W + SLICE_W + 1
 ) (
   input  logic                  clk,
   input  logic signed [A_W-1:0] a,
@@ -13,26 +14,36 @@ module mrs_vel_mul #(
   output logic signed [P_W-1:0] p
 );
 
-  localparam int unsigned HI_P_W = A_W + HI_W;
-  localparam int unsigned LO_P_W = A_W + LO_W + 1;
+  // Slices of b, the top one signed and the others taken as positive
+  logic signed [SLICES*SLICE_W-1:0] b_wide;
+  logic signed [         SLICE_W:0] slice  [SLICES];
+  logic signed [        PART_W-1:0] part_q [SLICES];
 
-  logic signed [  HI_W-1:0] b_hi;
-  logic signed [    LO_W:0] b_lo;
-  logic signed [HI_P_W-1:0] hi_q;
-  logic signed [LO_P_W-1:0] lo_q;
+  assign b_wide = (SLICES * SLICE_W)'(b);
 
-  assign b_hi = b[B_W-1:LO_W];
-  assign b_lo = {1'b0, b[LO_W-1:0]};
-
-  // Form half products
-  always_ff @(posedge clk) begin
-    hi_q <= HI_P_W'(a) * HI_P_W'(b_hi);
-    lo_q <= LO_P_W'(a) * LO_P_W'(b_lo);
+  for (genvar s = 0; s < SLICES; s++) begin : g_slice
+    if (s == SLICES - 1) begin : g_top
+      assign slice[s] = (SLICE_W + 1)'($signed(b_wide[s*SLICE_W+:SLICE_W]));
+    end else begin : g_low
+      assign slice[s] = {1'b0, b_wide[s*SLICE_W+:SLICE_W]};
+    end
   end
 
-  // Sum half products
+  // Form one product per slice
   always_ff @(posedge clk) begin
-    p <= (P_W'(hi_q) <<< LO_W) + P_W'(lo_q);
+    for (int s = 0; s < SLICES; s++) begin
+      part_q[s] <= PART_W'(a) * PART_W'(slice[s]);
+    end
+  end
+
+  // Sum the shifted products
+  always_ff @(posedge clk) begin
+    logic signed [P_W-1:0] sum;
+    sum = '0;
+    for (int s = 0; s < SLICES; s++) begin
+      sum = sum + (P_W'(part_q[s]) <<< (s * SLICE_W));
+    end
+    p <= sum;
   end
 
 endmodule
