@@ -25,8 +25,8 @@ module mrs_snap
   localparam int unsigned META_FIFO_DEPTH = 4,
   localparam int unsigned META_CNT_W = $clog2(META_FIFO_DEPTH + 1),
   localparam int unsigned CAL_LATENCY = 3,
-  localparam int unsigned DDM_DELAY = 1,
-  localparam int unsigned PIPE_CNT_W = $clog2(CAL_LATENCY + DDM_DELAY + 3)
+  localparam int unsigned VEL_DELAY = 9,
+  localparam int unsigned PIPE_CNT_W = $clog2(CAL_LATENCY + VEL_DELAY + 3)
 ) (
   input logic                clk,
   input logic                rst_n,
@@ -51,6 +51,12 @@ module mrs_snap
     logic [DDM_EXP_W-1:0] ddm_exp;
   } side_t;
 
+  // Element side data and coefficient through the velocity rotation
+  typedef struct packed {
+    side_t                  side;
+    logic [COEF_WORD_W-1:0] coef;
+  } vel_tag_t;
+
   // Beat of a BFP snapshot through the decoder
   typedef struct packed {
     logic [SLOT_W-1:0] slot;
@@ -69,6 +75,7 @@ module mrs_snap
   logic          [       TX_W-1:0] ddm_rows_q;
   logic          [       TX_W-1:0] ddm_n_q;
   logic          [ DDM_WEAK_W-1:0] ddm_weak_q;
+  logic                            vel_q;
 
   // List intake and request
   mrs_det_msg_t                    det_msg;
@@ -82,6 +89,7 @@ module mrs_snap
   logic          [     SLOT_W-1:0] read_ptr_q;
   logic          [ SLOT_CNT_W-1:0] in_flight_q;
   mrs_det_t                        slot_det_q           [      SLOTS];
+  mrs_vel_res_t                    slot_vel_q           [      SLOTS];
   logic          [      SLOTS-1:0] slot_landed_q;
   logic          [      SLOTS-1:0] slot_error_q;
   logic          [      SLOTS-1:0] slot_format_q;
@@ -126,6 +134,9 @@ module mrs_snap
   logic          [     LANE_W-1:0] r2_lane_q;
   logic                            r2_zero_q;
   logic                            r1_half_q;
+  logic                            head_rotate;
+  logic                            r1_rotate_q;
+  logic signed   [   VEL_KS_W-1:0] r1_wraps_q;
   logic                            r2_half_q;
   logic                            r3_valid_q;
   side_t                           r3_side_q;
@@ -149,6 +160,13 @@ module mrs_snap
   logic          [COEF_WORD_W-1:0] cal_rdata;
   mrs_cplx_cal_t                   cal_value;
   mrs_elem_t                       elem_out;
+
+  // Velocity rotation
+  vel_tag_t                        vel_in_tag;
+  logic                            vel_valid;
+  mrs_cplx16_t                     vel_sample;
+  vel_tag_t                        vel_tag;
+  logic                            long_path;
 
   // Demultiplexer
   logic          [     SLOT_W-1:0] ddm_next_slot;
@@ -192,6 +210,7 @@ module mrs_snap
   logic                            end_pending_q;
   logic          [  DET_CNT_W-1:0] end_total_q;
   logic          [  DET_CNT_W-1:0] end_drops_q;
+  logic                            end_no_map_q;
   logic                            end_push;
 
   // Latch the cube slot, table set and cube format of the frame
@@ -204,12 +223,14 @@ module mrs_snap
       bfp_q       <= 1'b0;
       groups_q    <= '0;
       ddm_q       <= 1'b0;
+      vel_q       <= 1'b0;
     end else if (angle_stage.start) begin
       cube_slot_q <= angle_stage.slot;
       table_set_q <= cfg.ctx[angle_stage.slot].table_set;
       bfp_q       <= cfg.ctx[angle_stage.slot].cube_bfp;
       groups_q    <= GROUP_W'((start_n_tx + (TX_W + 1)'(BFP_GROUP_SLOTS - 1)) >> GROUP_SHIFT);
       ddm_q       <= cfg.ctx[angle_stage.slot].ddm;
+      vel_q       <= cfg.ctx[angle_stage.slot].vel && !cfg.ctx[angle_stage.slot].ddm;
     end
   end
 
@@ -255,10 +276,11 @@ module mrs_snap
   assign snap_rd.req_valid = req_valid_q;
   assign snap_rd.req       = req_q;
 
-  // Keep the list entry of each slot
+  // Keep the list entry and its wrap count in each slot
   always_ff @(posedge clk) begin
     if (alloc) begin
       slot_det_q[issue_ptr_q] <= det_msg.det;
+      slot_vel_q[issue_ptr_q] <= det_msg.vel;
     end
   end
 
@@ -426,6 +448,10 @@ module mrs_snap
     end
   end
 
+  // Rotate a resolved detection with a nonzero wrap count, unless its snapshot failed
+  assign head_rotate = vel_q && slot_vel_q[read_ptr_q].resolved && (slot_vel_q[read_ptr_q].k != '0)
+                    && !slot_error_q[read_ptr_q];
+
   always_ff @(posedge clk) begin
     if (issue) begin
       r1_slot_q            <= read_ptr_q;
@@ -435,6 +461,8 @@ module mrs_snap
       r1_side_q.noise      <= slot_det_q[read_ptr_q].noise;
       r1_side_q.ddm_exp    <= (ddm_q && !slot_error_q[read_ptr_q]) ? ddm_head_result.exp : '0;
       r1_half_q            <= ddm_head_half;
+      r1_rotate_q          <= head_rotate;
+      r1_wraps_q           <= slot_vel_q[read_ptr_q].k;
     end
   end
 
@@ -534,12 +562,36 @@ module mrs_snap
     r3_coef_q <= cal_rdata;
   end
 
-  // Calibrate the landed channel, or the demultiplexed one
-  assign land_sample  = r2_zero_q ? '0 : land_rdata[SAMPLE_BITS*r2_lane_q+:SAMPLE_BITS];
-  assign cal_sample   = ddm_q ? ddm_sample : land_sample;
-  assign cal_coef     = ddm_q ? r3_coef_q : cal_rdata;
-  assign cal_in_valid = ddm_q ? r3_valid_q : r2_valid_q;
-  assign cal_in_side  = ddm_q ? r3_side_q : r2_side_q;
+  // Rotate the landed channels of a frame with velocity disambiguation
+  assign land_sample     = r2_zero_q ? '0 : land_rdata[SAMPLE_BITS*r2_lane_q+:SAMPLE_BITS];
+  assign vel_in_tag.side = r2_side_q;
+  assign vel_in_tag.coef = cal_rdata;
+
+  mrs_snap_vel #(
+    .TAG_W($bits(vel_tag_t))
+  ) u_vel (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .tbl          (tbl),
+    .table_set    (table_set_q),
+    .channel_valid(r1_valid_q && vel_q),
+    .channel      (channel),
+    .rotate       (r1_rotate_q),
+    .wraps        (r1_wraps_q),
+    .sample       (land_sample),
+    .tag          (vel_in_tag),
+    .out_valid    (vel_valid),
+    .out_sample   (vel_sample),
+    .out_tag      (vel_tag)
+  );
+
+  // Calibrate the landed channel, or the rotated or demultiplexed one. The
+  // landed channel keeps a single mux in front of the multiplier.
+  assign long_path    = ddm_q || vel_q;
+  assign cal_sample   = long_path ? (ddm_q ? ddm_sample : vel_sample) : land_sample;
+  assign cal_coef     = long_path ? (ddm_q ? r3_coef_q : vel_tag.coef) : cal_rdata;
+  assign cal_in_valid = long_path ? (ddm_q ? r3_valid_q : vel_valid) : r2_valid_q;
+  assign cal_in_side  = long_path ? (ddm_q ? r3_side_q : vel_tag.side) : r2_side_q;
 
   mrs_snap_cal u_cal_mul (
     .clk   (clk),
@@ -572,49 +624,22 @@ module mrs_snap
   assign elem_out.ddm_exp    = cal_side_q[CAL_LATENCY-1].ddm_exp;
 
   // Buffer the elements for each consumer
-  mrs_fifo #(
-    .WIDTH($bits(mrs_elem_t)),
+  mrs_snap_out #(
     .DEPTH(ELEM_FIFO_DEPTH)
-  ) u_bf_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (push),
-    .in_ready (bf_in_ready),
-    .in_data  (elem_out),
-    .out_valid(bf_elem.valid),
-    .out_ready(bf_elem.ready),
-    .out_data (bf_elem.data),
-    .count    (bf_count)
-  );
-
-  mrs_fifo #(
-    .WIDTH($bits(mrs_elem_t)),
-    .DEPTH(ELEM_FIFO_DEPTH)
-  ) u_dml_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (push),
-    .in_ready (dml_in_ready),
-    .in_data  (elem_out),
-    .out_valid(dml_elem.valid),
-    .out_ready(dml_elem.ready),
-    .out_data (dml_elem.data),
-    .count    (dml_count)
-  );
-
-  mrs_fifo #(
-    .WIDTH($bits(mrs_elem_t)),
-    .DEPTH(ELEM_FIFO_DEPTH)
-  ) u_el_fifo (
-    .clk      (clk),
-    .rst_n    (rst_n),
-    .in_valid (push),
-    .in_ready (el_in_ready),
-    .in_data  (elem_out),
-    .out_valid(el_elem.valid),
-    .out_ready(el_elem.ready),
-    .out_data (el_elem.data),
-    .count    (el_count)
+  ) u_out (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .push        (push),
+    .elem        (elem_out),
+    .bf_elem     (bf_elem),
+    .dml_elem    (dml_elem),
+    .el_elem     (el_elem),
+    .bf_in_ready (bf_in_ready),
+    .dml_in_ready(dml_in_ready),
+    .el_in_ready (el_in_ready),
+    .bf_count    (bf_count),
+    .dml_count   (dml_count),
+    .el_count    (el_count)
   );
 
   // Count buffer entries reserved by elements in the pipeline
@@ -643,8 +668,9 @@ module mrs_snap
 
   always_ff @(posedge clk) begin
     if (det_take && det_msg.is_end) begin
-      end_total_q <= det_msg.total;
-      end_drops_q <= det_msg.drops;
+      end_total_q  <= det_msg.total;
+      end_drops_q  <= det_msg.drops;
+      end_no_map_q <= det_msg.vel_no_map;
     end
   end
 
@@ -655,11 +681,13 @@ module mrs_snap
   always_comb begin
     meta_in = '0;
     if (end_push) begin
-      meta_in.is_end = 1'b1;
-      meta_in.total  = end_total_q;
-      meta_in.drops  = end_drops_q;
+      meta_in.is_end     = 1'b1;
+      meta_in.vel_no_map = end_no_map_q;
+      meta_in.total      = end_total_q;
+      meta_in.drops      = end_drops_q;
     end else begin
       meta_in.det          = slot_det_q[read_ptr_q];
+      meta_in.vel          = slot_vel_q[read_ptr_q];
       meta_in.read_error   = slot_error_q[read_ptr_q];
       meta_in.format_error = slot_format_q[read_ptr_q];
       if (ddm_q) begin

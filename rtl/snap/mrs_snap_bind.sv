@@ -52,7 +52,35 @@ bind mrs_snap mrs_snap_chk #(
   .channel_read    (channel_read),
   .pair_read       (ddm_pair_read),
   .elem_exp        (elem_out.ddm_exp),
-  .meta_ddm_zero   (meta_in.ddm == '0)
+  .meta_ddm_zero   (meta_in.ddm == '0),
+  .start_vel       (cfg.ctx[angle_stage.slot].vel),
+  .start_ddm       (cfg.ctx[angle_stage.slot].ddm),
+  .det_vel         (det_msg.vel),
+  .det_no_map      (det_msg.vel_no_map),
+  .meta_end        (meta_in.is_end),
+  .meta_read_error (meta_in.read_error),
+  .meta_vel        (meta_in.vel),
+  .meta_no_map     (meta_in.vel_no_map),
+  .r1_valid        (r1_valid_q),
+  .r1_rotate       (r1_rotate_q),
+  .r1_wraps        (r1_wraps_q),
+  .vel_valid       (vel_valid),
+  .ddm_valid       (r3_valid_q)
+);
+
+bind mrs_snap_vel mrs_snap_vel_chk #(
+  .TAG_W  (TAG_W),
+  .LATENCY(LATENCY)
+) u_vel_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .channel_valid(channel_valid),
+  .rotate       (rotate),
+  .sample       (sample),
+  .tag          (tag),
+  .out_valid    (out_valid),
+  .out_sample   (out_sample),
+  .out_tag      (out_tag)
 );
 
 bind mrs_snap_ddm mrs_snap_ddm_chk #(
