@@ -205,6 +205,104 @@ def elevation_note(frame):
     return note
 
 
+def phase_writes(rng, table_set, setting):
+    """Table 2 of a set: the usual correction of N_tx slots, arbitrary words or edge values."""
+    kind = setting.get("kind", "usual")
+    if kind == "usual":
+        n_tx = setting["n_tx"]
+        words = [math.floor((1 << 24) * t / (n_tx * 128) + 0.5) for t in range(model.N_TX_MAX)]
+    elif kind == "random":
+        # Bits 31:24 are not part of the word
+        words = [rng.getrandbits(32) for _ in range(model.N_TX_MAX)]
+    elif kind == "edge":
+        words = [0xFFFFFF, 0x800000, 1, 0x7FFFFF, 0x010000, 0x00FFFF, 0xFF000000, 0x020000,
+                 0x01FFFF, 0xFFFF80, 0x00007F, 0x555555]
+    else:
+        sys.exit(f"snap cases: unknown phase table kind {kind}")
+    return [(model.PHASE_ID, table_set, t, w) for t, w in enumerate(words)]
+
+
+def vel_fields(rng, frame, d):
+    """Wrap result (resolved, weak, k) that the list gives detection d."""
+    kinds = frame.get("wraps")
+    if not kinds:
+        return 0, 0, 0
+    kind = kinds[d % len(kinds)]
+    if kind == "random":
+        return 1, 0, rng.choice([-1, 1]) * rng.randint(1, 15)
+    if kind == "zero":
+        return 1, 0, 0
+    if kind == "weak":
+        return 0, 1, 0
+    if kind == "unresolved":
+        # Not a result the detection stage gives: a count without the resolved flag
+        return 0, rng.randrange(2), rng.choice([-1, 1]) * rng.randint(1, 15)
+    if kind == "any":
+        return rng.randrange(2), rng.randrange(2), rng.randint(-16, 15)
+    return 1, 0, int(kind)
+
+
+def vel_snapshot(tables, frame, fields, snapshot, read_error, seen):
+    """The snapshot after the velocity rotation, with the cases it reached noted."""
+    resolved, _, k = fields
+    if frame.get("vel") and not frame.get("ddm") and resolved and k and read_error:
+        seen["skipped"] += 1
+    if not model.vel_applies(frame.get("vel"), frame.get("ddm"), resolved, k, read_error):
+        return snapshot
+    table_set = frame["set"]
+    rotated, clamped = model.vel_rotate(tables, table_set, k, snapshot)
+    seen["k"].add(k)
+    seen["sets"].add(table_set)
+    seen["formats"].add(bool(frame.get("bfp")))
+    seen["clamped"] += len(clamped)
+    for v in tables.channel_map[table_set]:
+        if v >= model.N_CH or snapshot[v] == 0:
+            continue
+        theta = model.vel_theta(k, tables.phase[table_set][v >> 4])
+        seen["index"].add(((theta & ((1 << 22) - 1)) + (1 << 13)) >> 14)
+        seen["quad"].add(theta >> 22)
+        seen["slots"].add((frame.get("n_tx", 12), v >> 4))
+    return rotated
+
+
+def vel_coverage(seen):
+    """Stop when the rotation frames miss a case that the test claims."""
+    missing = []
+    missing += [f"table index {i}" for i in range(model.QUARTER + 1) if i not in seen["index"]]
+    missing += [f"quadrant {q}" for q in range(4) if q not in seen["quad"]]
+    missing += [f"k = {k}" for k in (1, -1, 15, -15) if k not in seen["k"]]
+    for n_tx in (1, 3, 12):
+        missing += [f"slot {t} at N_tx {n_tx}" for t in range(n_tx) if (n_tx, t) not in seen["slots"]]
+    if seen["sets"] != {0, 1}:
+        missing.append("both table sets")
+    if seen["formats"] != {False, True}:
+        missing.append("both cube formats")
+    if not seen["clamped"]:
+        missing.append("a rotated sample that saturates")
+    if not seen["skipped"]:
+        missing.append("a resolved detection with a read error")
+    if missing:
+        sys.exit("snap cases: rotation frames miss " + ", ".join(missing[:12])
+                 + (f" and {len(missing) - 12} more" if len(missing) > 12 else ""))
+
+
+def vel_note(frame):
+    """Velocity setting and wrap results of a frame, for the progress lines."""
+    note = ""
+    if frame.get("vel"):
+        note += ", velocity rotation on"
+    if frame.get("wraps"):
+        note += f", wraps {'/'.join(frame['wraps'])}"
+    if "phase" in frame:
+        setting = frame["phase"]
+        note += f", table 2 {setting.get('kind', 'usual')}"
+        if "n_tx" in setting:
+            note += f" for N_tx {setting['n_tx']}"
+    if frame.get("no_map"):
+        note += ", no kept map"
+    return note
+
+
 def error_beats(rng, kind):
     split = rng.randint(1, BEATS - 1)
     if kind == "first":
@@ -217,7 +315,7 @@ def error_beats(rng, kind):
     return beat, beat
 
 
-def bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements):
+def bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements, vel_seen):
     """Detections of a BFP frame: blocks of the read groups, errors and elements."""
     beats = bfp_beats(frame["n_tx"])
     cells = []
@@ -256,9 +354,12 @@ def bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements):
 
         words = [w for block in blocks for w in block]
         words += [0] * (model.N_CH - len(words))
+        fields = vel_fields(rng, frame, d)
         script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last} "
-                      f"{split} {int(read_error)} {int(format_error)} 0 0 0 0")
+                      f"{split} {int(read_error)} {int(format_error)} 0 0 0 0 "
+                      f"{fields[0]} {fields[1]} {fields[2]}")
         script.append("S " + " ".join(f"{w:08x}" for w in words))
+        snapshot = vel_snapshot(tables, frame, fields, snapshot, read_error, vel_seen)
         if read_error:
             values = [(0, 0)] * model.ELEMS
         else:
@@ -401,9 +502,10 @@ def ddm_frame(rng, lib, tables, frame, count, frame_errors, script, elements, se
             seen["exponent"].add(info[1])
             seen["weak"].add(info[2])
             seen["kind"].add(kind)
+        fields = vel_fields(rng, frame, d)
         script.append(f"D {cell >> 7} {doppler} {rng.getrandbits(9)} {noise} {first} {last} "
                       f"{split} {int(read_error)} {int(format_error)} "
-                      f"{info[0]} {info[1]} {info[2]} {info[3]}")
+                      f"{info[0]} {info[1]} {info[2]} {info[3]} {fields[0]} {fields[1]} {fields[2]}")
         script.append("S " + " ".join(f"{w:08x}" for w in words))
         for n, value in enumerate(values):
             elements.append(model.pack_element(value, n, int(read_error), noise, info[1]))
@@ -439,11 +541,10 @@ def ddm_coverage(seen):
 
 
 def main():
-    case_file, out_dir, library = sys.argv[1], sys.argv[2], sys.argv[3]
-    with open(case_file) as f:
-        spec = json.load(f)
+    if len(sys.argv) < 4:
+        sys.exit("usage: snap_cases.py <case file>... <output folder> <reference model library>")
+    case_files, out_dir, library = sys.argv[1:-2], sys.argv[-2], sys.argv[-1]
     os.makedirs(out_dir, exist_ok=True)
-    rng = random.Random(spec["seed"])
     try:
         lib = Library(library)
     except OSError as error:
@@ -462,91 +563,119 @@ def main():
             tables.write(table, table_set, index, data)
             script.append(f"T {table} {table_set} {index} {data:08x}")
 
-    apply(table_writes(rng, 0, []) + table_writes(rng, 1, [5, 40, 70]) + ignored_writes(rng))
-
     seen = {"tie": False, "rotation": set(), "exponent": set(), "weak": set(), "kind": set(),
             "format": set(), "errors": 0, "format_errors": 0}
+    vel_seen = {"index": set(), "quad": set(), "k": set(), "slots": set(), "sets": set(),
+                "formats": set(), "clamped": 0, "skipped": 0}
+    vel_frames = 0
     reload_all = False
-    for number, frame in enumerate(spec["frames"]):
-        # Tables are undefined after a reset, so both sets are loaded again. A
-        # frame that starts in the first cycle after the reset has no time for
-        # that, and takes the unit's table arrays, which its reset leaves alone.
-        if frame.get("restart") and not reload_all:
-            sys.exit(f"snap cases: frame {number} restarts without a reset before it")
-        if reload_all and not frame.get("restart"):
-            apply(table_writes(rng, 0, [9]) + table_writes(rng, 1, [10, 71]))
-        reload_all = False
-        if frame.get("el_tables"):
-            apply(elevation_writes(rng))
-        if "reload" in frame:
-            apply(table_writes(rng, frame["reload"], [0, 63, 64], frame.get("extremes", False),
-                               frame.get("map_limit", 0)))
-        count = 0 if frame.get("aborted") else frame["count"]
-        total = frame.get("total", count)
-        drops = frame.get("drops", 0)
-        bfp = frame.get("bfp", False)
-        n_tx = frame.get("n_tx", 12)
-        other = frame.get("other", {})
-        ddm = frame.get("ddm", {})
-        script.append(
-            f"F {frame['slot']} {frame['set']} {int(frame.get('aborted', False))} {count} "
-            f"{total} {drops} {frame.get('bf_ready', 100)} {frame.get('dml_ready', 100)} "
-            f"{frame.get('meta_ready', 100)} {frame.get('req_ready', 100)} "
-            f"{frame.get('det_gap', 0)} {int(frame.get('unstalled', False))} "
-            f"{frame.get('reset_at', 0)} {int(bfp)} {n_tx} {frame.get('next_gap', 20)} "
-            f"{int(other.get('bfp', False))} {other.get('n_tx', 12)} {other.get('at', 0)} "
-            f"{int(bool(ddm))} {ddm.get('n_ddm', 0)} {ddm.get('weak', 0)} "
-            f"{int(frame.get('restart', False))} {int(other.get('ddm', False))} "
-            f"{other.get('n_ddm', 1)} {frame.get('el_ready', 100)} {int(frame.get('dmle', False))}")
-        reload_all = "reset_at" in frame
-        frame_errors = {int(k): v for k, v in frame.get("errors", {}).items()}
-        if ddm:
-            stats = ddm_frame(rng, lib, tables, frame, count, frame_errors, script, elements, seen)
-            errors += stats[0]
-            format_errors += stats[1]
-            print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} DDM "
-                  f"{'BFP' if bfp else '16-bit'} M {n_tx} N_ddm {ddm['n_ddm']} weak {ddm['weak']}, "
-                  f"{count} detections, {stats[0]} read errors, {stats[1]} format errors"
-                  f"{' reset in traffic' if frame.get('reset_at') else ''}"
-                  f"{' started after a reset' if frame.get('restart') else ''}{elevation_note(frame)}")
-            continue
-        if bfp:
-            stats = bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements)
-            saturated += stats[0]
-            errors += stats[1]
-            format_errors += stats[2]
-            crossings += stats[3]
-            bfp_detections += count
-            print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} BFP "
-                  f"N_tx {n_tx}, {bfp_beats(n_tx)} beats, {count} detections, "
-                  f"{stats[3]} across 4 KB, {stats[1]} read errors, {stats[2]} format errors"
-                  f"{elevation_note(frame)}")
-            continue
-        cells = rng.sample(range(256 * 128), count)
-        for d, cell in enumerate(cells):
-            noise = rng.getrandbits(16)
-            first, last = error_beats(rng, frame_errors[d]) if d in frame_errors else (-1, -1)
-            errors += d in frame_errors
-            script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last} "
-                          f"0 {int(first >= 0)} 0 0 0 0 0")
-            if frame.get("extremes"):
-                snapshot = [extreme_word(rng) for _ in range(model.N_CH)]
-            else:
-                snapshot = [rng.getrandbits(32) for _ in range(model.N_CH)]
-            script.append("S " + " ".join(f"{w:08x}" for w in snapshot))
-            read_error = 1 if first >= 0 else 0
-            values = model.calibrate(tables, frame["set"], snapshot, read_error)
-            saturated += sum(1 for v in values for p in v if p in (-(1 << 19), (1 << 19) - 1))
-            for m, value in enumerate(values):
-                elements.append(model.pack_element(value, m, read_error, noise))
-        print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} "
-              f"{count} detections{' aborted' if frame.get('aborted') else ''}"
-              f"{' reset in traffic' if frame.get('reset_at') else ''}{elevation_note(frame)}")
+    next_number = 0
+
+    # The frames of every case file run in one simulation, each file from its own seed
+    for case_file in case_files:
+        with open(case_file) as f:
+            spec = json.load(f)
+        rng = random.Random(spec["seed"])
+        print(f"snap cases: {case_file}, seed {spec['seed']}, {len(spec['frames'])} frames")
+        apply(table_writes(rng, 0, []) + table_writes(rng, 1, [5, 40, 70]) + ignored_writes(rng))
+        if "phase" in spec:
+            apply(phase_writes(rng, 0, spec["phase"]) + phase_writes(rng, 1, spec["phase"]))
+        for frame in spec["frames"]:
+            number = next_number
+            next_number += 1
+
+            # Tables are undefined after a reset, so both sets are loaded again. A
+            # frame that starts in the first cycle after the reset has no time for
+            # that, and takes the unit's table arrays, which its reset leaves alone.
+            if frame.get("restart") and not reload_all:
+                sys.exit(f"snap cases: frame {number} restarts without a reset before it")
+            if reload_all and not frame.get("restart"):
+                apply(table_writes(rng, 0, [9]) + table_writes(rng, 1, [10, 71]))
+                if "phase" in spec:
+                    apply(phase_writes(rng, 0, spec["phase"]) + phase_writes(rng, 1, spec["phase"]))
+            reload_all = False
+            if frame.get("el_tables"):
+                apply(elevation_writes(rng))
+            if "reload" in frame:
+                apply(table_writes(rng, frame["reload"], [0, 63, 64], frame.get("extremes", False),
+                                   frame.get("map_limit", 0)))
+            if "phase" in frame:
+                apply(phase_writes(rng, frame["set"], frame["phase"]))
+            vel_frames += bool(frame.get("vel"))
+            count = 0 if frame.get("aborted") else frame["count"]
+            total = frame.get("total", count)
+            drops = frame.get("drops", 0)
+            bfp = frame.get("bfp", False)
+            n_tx = frame.get("n_tx", 12)
+            other = frame.get("other", {})
+            ddm = frame.get("ddm", {})
+            script.append(
+                f"F {frame['slot']} {frame['set']} {int(frame.get('aborted', False))} {count} "
+                f"{total} {drops} {frame.get('bf_ready', 100)} {frame.get('dml_ready', 100)} "
+                f"{frame.get('meta_ready', 100)} {frame.get('req_ready', 100)} "
+                f"{frame.get('det_gap', 0)} {int(frame.get('unstalled', False))} "
+                f"{frame.get('reset_at', 0)} {int(bfp)} {n_tx} {frame.get('next_gap', 20)} "
+                f"{int(other.get('bfp', False))} {other.get('n_tx', 12)} {other.get('at', 0)} "
+                f"{int(bool(ddm))} {ddm.get('n_ddm', 0)} {ddm.get('weak', 0)} "
+                f"{int(frame.get('restart', False))} {int(other.get('ddm', False))} "
+                f"{other.get('n_ddm', 1)} {frame.get('el_ready', 100)} {int(frame.get('dmle', False))} "
+                f"{int(frame.get('vel', False))} {frame.get('no_map', 0)} {int(other.get('vel', False))}")
+            reload_all = "reset_at" in frame
+            frame_errors = {int(k): v for k, v in frame.get("errors", {}).items()}
+            if ddm:
+                stats = ddm_frame(rng, lib, tables, frame, count, frame_errors, script, elements, seen)
+                errors += stats[0]
+                format_errors += stats[1]
+                print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} DDM "
+                      f"{'BFP' if bfp else '16-bit'} M {n_tx} N_ddm {ddm['n_ddm']} weak {ddm['weak']}, "
+                      f"{count} detections, {stats[0]} read errors, {stats[1]} format errors"
+                      f"{' reset in traffic' if frame.get('reset_at') else ''}"
+                      f"{' started after a reset' if frame.get('restart') else ''}{elevation_note(frame)}"
+                      f"{vel_note(frame)}")
+                continue
+            if bfp:
+                stats = bfp_frame(rng, lib, tables, frame, count, frame_errors, script, elements,
+                                  vel_seen)
+                saturated += stats[0]
+                errors += stats[1]
+                format_errors += stats[2]
+                crossings += stats[3]
+                bfp_detections += count
+                print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} BFP "
+                      f"N_tx {n_tx}, {bfp_beats(n_tx)} beats, {count} detections, "
+                      f"{stats[3]} across 4 KB, {stats[1]} read errors, {stats[2]} format errors"
+                      f"{elevation_note(frame)}{vel_note(frame)}")
+                continue
+            cells = rng.sample(range(256 * 128), count)
+            for d, cell in enumerate(cells):
+                noise = rng.getrandbits(16)
+                first, last = error_beats(rng, frame_errors[d]) if d in frame_errors else (-1, -1)
+                errors += d in frame_errors
+                fields = vel_fields(rng, frame, d)
+                script.append(f"D {cell >> 7} {cell & 0x7F} {rng.getrandbits(9)} {noise} {first} {last} "
+                              f"0 {int(first >= 0)} 0 0 0 0 0 {fields[0]} {fields[1]} {fields[2]}")
+                if frame.get("extremes"):
+                    snapshot = [extreme_word(rng) for _ in range(model.N_CH)]
+                else:
+                    snapshot = [rng.getrandbits(32) for _ in range(model.N_CH)]
+                script.append("S " + " ".join(f"{w:08x}" for w in snapshot))
+                read_error = 1 if first >= 0 else 0
+                snapshot = vel_snapshot(tables, frame, fields, snapshot, read_error, vel_seen)
+                values = model.calibrate(tables, frame["set"], snapshot, read_error)
+                saturated += sum(1 for v in values for p in v if p in (-(1 << 19), (1 << 19) - 1))
+                for m, value in enumerate(values):
+                    elements.append(model.pack_element(value, m, read_error, noise))
+            print(f"snap cases: frame {number} slot {frame['slot']} set {frame['set']} "
+                  f"{count} detections{' aborted' if frame.get('aborted') else ''}"
+                  f"{' reset in traffic' if frame.get('reset_at') else ''}{elevation_note(frame)}"
+                  f"{vel_note(frame)}")
 
     if saturated == 0:
         sys.exit("snap cases: no element reaches saturation")
     if seen["format"]:
         ddm_coverage(seen)
+    if vel_frames:
+        vel_coverage(vel_seen)
     with open(os.path.join(out_dir, "script.txt"), "w") as f:
         f.write("\n".join(script) + "\n")
     with open(os.path.join(out_dir, "elems.hex"), "w") as f:
@@ -556,6 +685,10 @@ def main():
         sys.exit("snap cases: BFP frames without a format error or a snapshot across 4 KB")
     print(f"snap cases: {len(elements) // model.ELEMS} detections ({bfp_detections} BFP), "
           f"{errors} read errors, {format_errors} format errors, {saturated} saturated parts")
+    if vel_frames:
+        print(f"snap cases: {vel_frames} frames with the rotation on, {len(vel_seen['index'])} "
+              f"table indices, k in {sorted(vel_seen['k'])}, {vel_seen['clamped']} clamped "
+              f"channels, {vel_seen['skipped']} resolved detections left alone for a read error")
 
 
 if __name__ == "__main__":

@@ -1,12 +1,19 @@
-"""Bit-accurate models of snapshot calibration and DDM demultiplexing, from the datapath."""
+"""Bit-accurate models of snapshot calibration, velocity rotation and DDM demultiplexing, from
+the datapath."""
 
 import math
 
 N_RX = 16
 N_CH = 192
 ELEMS = 72
+N_TX_MAX = 12
+PHASE_ID = 2
 MAP_ID = 3
 CAL_ID = 4
+PHASE_W = 24
+QUARTER = 256
+TWO_PI = 51472
+SINE = [math.floor(math.sin(math.pi * k / 512) * 65536 + 0.5) for k in range(QUARTER + 1)]
 
 
 def signed(v, bits):
@@ -23,14 +30,18 @@ def saturate(v, n):
 
 
 class Tables:
-    """Channel map and calibration, two sets each, as written through the table port."""
+    """Phase steps, channel map and calibration, two sets each, as written through the table
+    port."""
 
     def __init__(self):
+        self.phase = [[0] * N_TX_MAX for _ in range(2)]
         self.channel_map = [[0] * ELEMS for _ in range(2)]
         self.cal = [[0] * N_CH for _ in range(2)]
 
     def write(self, table, table_set, index, data):
-        if table == MAP_ID and index < ELEMS:
+        if table == PHASE_ID and index < N_TX_MAX:
+            self.phase[table_set][index] = data & ((1 << PHASE_W) - 1)
+        elif table == MAP_ID and index < ELEMS:
             self.channel_map[table_set][index] = data & 0xFF
         elif table == CAL_ID and index < N_CH:
             self.cal[table_set][index] = data & 0xFFFFFFFF
@@ -54,6 +65,48 @@ def calibrate(tables, table_set, snapshot, read_error):
         pq = xi * cq + xq * ci
         out.append((saturate(round_shift(pi, 12), 20), saturate(round_shift(pq, 12), 20)))
     return out
+
+
+def phase_rotation(theta):
+    """e = (cos, -sin) of theta / 2^24 turns with 16 fraction bits: quarter-wave table and
+    first-order correction, as in the TDM phase correction."""
+    quad = theta >> 22
+    alpha = theta & ((1 << 22) - 1)
+    k = (alpha + (1 << 13)) >> 14
+    f = alpha - (k << 14)
+    beta = round_shift(f * TWO_PI, 19)
+    sn = SINE[k] + round_shift(beta * SINE[QUARTER - k], 18)
+    cs = SINE[QUARTER - k] - round_shift(beta * SINE[k], 18)
+    cos, sin = ((cs, sn), (-sn, cs), (-cs, -sn), (sn, -cs))[quad]
+    return cos, -sin
+
+
+def vel_theta(k, phi):
+    """Phase of the snapshot rotation: the low 24 bits of 128 k phi."""
+    return (128 * k * phi) & ((1 << PHASE_W) - 1)
+
+
+def vel_rotate(tables, table_set, k, snapshot):
+    """Snapshot words with channel v rotated by word v >> 4 of table 2, and the channels
+    whose rotation clamped."""
+    out = []
+    clamped = []
+    for v, word in enumerate(snapshot):
+        er, ei = phase_rotation(vel_theta(k, tables.phase[table_set][v >> 4]))
+        xr = signed(word, 16)
+        xi = signed(word >> 16, 16)
+        yr = round_shift(xr * er - xi * ei, 16)
+        yi = round_shift(xr * ei + xi * er, 16)
+        if saturate(yr, 16) != yr or saturate(yi, 16) != yi:
+            clamped.append(v)
+        out.append((saturate(yr, 16) & 0xFFFF) | (saturate(yi, 16) & 0xFFFF) << 16)
+    return out, clamped
+
+
+def vel_applies(frame_vel, ddm, resolved, k, read_error):
+    """The rotation applies to a resolved detection with k not zero of a TDM frame with the
+    feature on, when its snapshot had no read or format error."""
+    return frame_vel and not ddm and resolved and k != 0 and not read_error
 
 
 def pack_element(value, index, read_error, noise, exponent=0):

@@ -29,6 +29,9 @@ module tb_snap;
     int                 exponent;
     bit                 weak_rotation;
     int                 doppler_full;
+    bit                 vel_resolved;
+    bit                 vel_weak;
+    int                 vel_k;
     logic        [31:0] snapshot      [N_CH];
   endclass
 
@@ -67,12 +70,23 @@ module tb_snap;
     int unsigned other_n_ddm;
     int unsigned el_ready;
     bit          dmle;
+    bit          vel;
+    bit          no_map;
+    bit          other_vel;
     write_c      writes      [$];
     det_c        dets        [$];
 
     // MIMO mode and its settings
     function automatic string mode();
-      return ddm ? $sformatf("DDM M %0d N_ddm %0d weak %0d", n_tx, n_ddm, ddm_weak) : "TDM";
+      return {
+        ddm ? $sformatf("DDM M %0d N_ddm %0d weak %0d", n_tx, n_ddm, ddm_weak) : "TDM",
+        vel ? " with velocity rotation" : ""
+      };
+    endfunction
+
+    // Every consumer takes an element in every cycle
+    function automatic bit free_running();
+      return unstalled && bf_ready == 100 && dml_ready == 100 && el_ready == 100 && meta_ready == 100;
     endfunction
 
     // Beats of one snapshot read: whole groups of four blocks in BFP
@@ -192,7 +206,7 @@ module tb_snap;
         frame = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.slot,
           frame.table_set,
           frame.aborted,
@@ -219,7 +233,10 @@ module tb_snap;
           frame.other_ddm,
           frame.other_n_ddm,
           frame.el_ready,
-          frame.dmle
+          frame.dmle,
+          frame.vel,
+          frame.no_map,
+          frame.other_vel
         );
         frame.writes = pending;
         pending.delete();
@@ -228,7 +245,7 @@ module tb_snap;
         entry = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           entry.range,
           entry.doppler,
           entry.snr,
@@ -241,7 +258,10 @@ module tb_snap;
           entry.rotation,
           entry.exponent,
           entry.weak_rotation,
-          entry.doppler_full
+          entry.doppler_full,
+          entry.vel_resolved,
+          entry.vel_weak,
+          entry.vel_k
         );
         frame.dets.push_back(entry);
       end else if (kind == "S") begin
@@ -330,6 +350,7 @@ module tb_snap;
             cfg.ctx[!frame.slot[0]].n_tx     <= 4'(frame.other_n_tx);
             cfg.ctx[!frame.slot[0]].ddm      <= frame.other_ddm;
             cfg.ctx[!frame.slot[0]].n_ddm    <= 4'(frame.other_n_ddm);
+            cfg.ctx[!frame.slot[0]].vel      <= frame.other_vel;
           end
         end
       end
@@ -350,6 +371,7 @@ module tb_snap;
     cfg.ctx[frame.slot].n_ddm     <= 4'(frame.n_ddm);
     cfg.ctx[frame.slot].ddm_weak  <= DDM_WEAK_W'(frame.ddm_weak);
     cfg.ctx[frame.slot].dmle      <= frame.dmle;
+    cfg.ctx[frame.slot].vel       <= frame.vel;
   endtask
 
   // Angle stage start, in the cycle after the next edge
@@ -431,14 +453,9 @@ module tb_snap;
       det_sent  <= 0;
       det_data  <= '0;
       if (frame.dets.size() == 0) begin
-        det_data.is_end <= 1'b1;
-        det_data.total  <= DET_CNT_W'(frame.total);
-        det_data.drops  <= DET_CNT_W'(frame.drops);
+        det_data <= end_message(frame);
       end else begin
-        det_data.det.range   <= RANGE_W'(frame.dets[0].range);
-        det_data.det.doppler <= DOPPLER_W'(frame.dets[0].doppler);
-        det_data.det.snr     <= SNR_W'(frame.dets[0].snr);
-        det_data.det.noise   <= NCI_W'(frame.dets[0].noise);
+        det_data <= entry_message(frame.dets[0]);
       end
     end else begin
       if (det_valid && det.ready) begin
@@ -448,16 +465,10 @@ module tb_snap;
         det_valid <= 1'b1;
       end else if (next <= frame.dets.size() && $urandom_range(99) >= frame.det_gap) begin
         det_valid <= 1'b1;
-        det_data  <= '0;
         if (next == frame.dets.size()) begin
-          det_data.is_end <= 1'b1;
-          det_data.total  <= DET_CNT_W'(frame.total);
-          det_data.drops  <= DET_CNT_W'(frame.drops);
+          det_data <= end_message(frame);
         end else begin
-          det_data.det.range   <= RANGE_W'(frame.dets[next].range);
-          det_data.det.doppler <= DOPPLER_W'(frame.dets[next].doppler);
-          det_data.det.snr     <= SNR_W'(frame.dets[next].snr);
-          det_data.det.noise   <= NCI_W'(frame.dets[next].noise);
+          det_data <= entry_message(frame.dets[next]);
         end
       end else begin
         det_valid <= 1'b0;
@@ -465,6 +476,30 @@ module tb_snap;
       det_sent <= next;
     end
   end
+
+  // List entry with its wrap result, and the end marker
+  function automatic mrs_det_msg_t entry_message(det_c entry);
+    mrs_det_msg_t message;
+    message                 = '0;
+    message.det.range       = RANGE_W'(entry.range);
+    message.det.doppler     = DOPPLER_W'(entry.doppler);
+    message.det.snr         = SNR_W'(entry.snr);
+    message.det.noise       = NCI_W'(entry.noise);
+    message.vel.resolved    = entry.vel_resolved;
+    message.vel.weak_rival  = entry.vel_weak;
+    message.vel.k           = VEL_KS_W'(entry.vel_k);
+    return message;
+  endfunction
+
+  function automatic mrs_det_msg_t end_message(frame_c frame);
+    mrs_det_msg_t message;
+    message            = '0;
+    message.is_end     = 1'b1;
+    message.vel_no_map = frame.no_map;
+    message.total      = DET_CNT_W'(frame.total);
+    message.drops      = DET_CNT_W'(frame.drops);
+    return message;
+  endfunction
 
   // Memory: requests in order, data after 80 to 120 cycles, never stalled
   read_c       reads              [$];
@@ -604,6 +639,7 @@ module tb_snap;
       el_ready   <= $urandom_range(99) < frame.el_ready;
       if (bf_elem.valid && bf_elem.ready) begin
         check_elem("bf_elem", bf_count, bf_elem.data);
+        check_rate(frame, bf_elem.data);
         bf_count++;
       end
       if (dml_elem.valid && dml_elem.ready) begin
@@ -671,6 +707,17 @@ module tb_snap;
     end
   endfunction
 
+  // With every consumer ready, the 72 elements of a detection leave in 72 cycles
+  int unsigned elem_first_cycle;
+
+  function automatic void check_rate(frame_c frame, mrs_elem_t got);
+    if (got.index == '0) begin
+      elem_first_cycle = cycle;
+    end else if (got.last && frame.free_running() && cycle - elem_first_cycle != ELEMS - 1) begin
+      fail($sformatf("72 elements of a detection took %0d cycles", cycle - elem_first_cycle + 1));
+    end
+  endfunction
+
   function automatic void check_meta(frame_c frame, mrs_meta_t got);
     mrs_meta_t   want;
     int unsigned done;
@@ -687,13 +734,30 @@ module tb_snap;
       want.ddm.exp           = DDM_EXP_W'(entry.exponent);
       want.ddm.weak_rotation = entry.weak_rotation;
       want.ddm.doppler_full  = DOPPLER_FULL_W'(entry.doppler_full);
+      want.vel.resolved      = entry.vel_resolved;
+      want.vel.weak_rival    = entry.vel_weak;
+      want.vel.k             = VEL_KS_W'(entry.vel_k);
       meta_cycle.push_back(cycle);
     end else begin
-      want.is_end = 1'b1;
-      want.total  = DET_CNT_W'(frame.total);
-      want.drops  = DET_CNT_W'(frame.drops);
+      want.is_end     = 1'b1;
+      want.vel_no_map = frame.no_map;
+      want.total      = DET_CNT_W'(frame.total);
+      want.drops      = DET_CNT_W'(frame.drops);
     end
-    if (got.ddm !== want.ddm) begin
+    if (got.vel !== want.vel || got.vel_no_map !== want.vel_no_map) begin
+      fail($sformatf(
+           "meta %0d: resolved %0b weak %0b k %0d no map %0b, expected resolved %0b weak %0b k %0d no map %0b",
+           meta_count,
+           got.vel.resolved,
+           got.vel.weak_rival,
+           int'(got.vel.k),
+           got.vel_no_map,
+           want.vel.resolved,
+           want.vel.weak_rival,
+           int'(want.vel.k),
+           want.vel_no_map
+           ));
+    end else if (got.ddm !== want.ddm) begin
       fail($sformatf(
            "meta %0d: rotation %0d exponent %0d weak %0b Doppler %0d, expected rotation %0d exponent %0d weak %0b Doppler %0d",
            meta_count,
