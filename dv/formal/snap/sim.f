@@ -23,9 +23,14 @@ rtl/snap/mrs_snap_ddm_row.sv
 rtl/snap/mrs_snap_ddm_power.sv
 rtl/snap/mrs_snap_ddm_pick.sv
 rtl/snap/mrs_snap_ddm.sv
+rtl/snap/mrs_snap_vel_rom.sv
+rtl/snap/mrs_snap_vel_sine.sv
+rtl/snap/mrs_snap_vel.sv
+rtl/snap/mrs_snap_out.sv
 rtl/snap/mrs_snap.sv
 rtl/snap/mrs_snap_chk.sv
 rtl/snap/mrs_snap_ddm_chk.sv
+rtl/snap/mrs_snap_vel_chk.sv
 rtl/snap/mrs_snap_bind.sv
 dv/formal/snap/snap_formal.sv
 dv/formal/snap/snap_sva.sv

@@ -290,7 +290,7 @@ module snap_formal
       a_reading_landed : assert ((u_snap.elem_q == '0) || landed_q[u_snap.read_ptr_q]);
       a_elem_range : assert (32'(u_snap.elem_q) < ELEMS);
       a_format_16 : assert (!u_snap.bfp_q);
-      a_tdm : assert (!u_snap.ddm_q && !u_snap.r3_valid_q);
+      a_tdm : assert (!u_snap.ddm_q && !u_snap.r3_valid_q && !u_snap.vel_q);
       a_decoder_idle : assert (!u_snap.u_dec.mul_valid && !u_snap.u_dec.out_valid);
     end
   end

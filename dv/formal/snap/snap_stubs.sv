@@ -89,3 +89,33 @@ module mrs_snap_ddm
   assign head_result = '0;
 
 endmodule
+
+module mrs_snap_vel
+  import mrs_pkg::*;
+#(
+  parameter int unsigned TAG_W = 1
+) (
+  input logic           clk,
+  input logic           rst_n,
+        mrs_tbl_if.unit tbl,
+  input logic           table_set,
+
+  input logic                       channel_valid,
+  input logic        [    CH_W-1:0] channel,
+  input logic                       rotate,
+  input logic signed [VEL_KS_W-1:0] wraps,
+
+  input mrs_cplx16_t             sample,
+  input logic        [TAG_W-1:0] tag,
+
+  output logic                    out_valid,
+  output mrs_cplx16_t             out_sample,
+  output logic        [TAG_W-1:0] out_tag
+);
+
+  // Tie every output low, as the proof keeps to frames without the rotation
+  assign out_valid  = 1'b0;
+  assign out_sample = '0;
+  assign out_tag    = '0;
+
+endmodule
