@@ -11,3 +11,14 @@ TOP_TESTS += vel-model-check
 vel-model-check: $(VEL_MODEL)
 	@echo "== vel-model-check: model against the integer NumPy version"
 	$(VEL_PY) dv/model/vel_check.py $<
+
+# Accuracy figures from the model, outside CI
+VEL_TRIALS ?= 2000
+
+.PHONY: vel-wrap vel-wrap-bfp vel-strong vel-dml-single vel-dml-pair vel-figures
+
+vel-wrap vel-wrap-bfp vel-strong vel-dml-single vel-dml-pair: vel-%: $(VEL_MODEL)
+	@echo "== vel-$*: velocity disambiguation accuracy"
+	$(VEL_PY) dv/model/vel_accuracy.py $* $< --trials $(VEL_TRIALS)
+
+vel-figures: vel-wrap vel-wrap-bfp vel-strong vel-dml-single vel-dml-pair
