@@ -30,7 +30,9 @@ class Int64OrNull(I64):
         return None if value is None else I64.from_param(value)
 
 
-CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()}
+# Words of the 32-word pending set; the velocity block at 0x1C0 has its own image
+CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()
+       if 0x100 <= offset < 0x180}
 DDM_CASE = os.path.join(HERE, "..", "tests", "cases", "model_ddm.json")
 CFG_CUBE_FORMAT = 24
 CFG_WORDS = 32
@@ -111,7 +113,8 @@ def config(**fields):
     merged.update(mrs_dml_tables.defaults())
     merged.update(fields)
     for name, value in merged.items():
-        cfg[CFG[name]] = value & 0xFFFFFFFF
+        if name in CFG:
+            cfg[CFG[name]] = value & 0xFFFFFFFF
     cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
     return cfg
 
@@ -580,7 +583,8 @@ def block_setup():
     fields = mrs_scene.config_words(spec)
     cfg = np.zeros(CFG_WORDS, np.uint32)
     for name, value in fields.items():
-        cfg[CFG[name]] = value & 0xFFFFFFFF
+        if name in CFG:
+            cfg[CFG[name]] = value & 0xFFFFFFFF
     cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
     array = mrs_scene.Array(7)
     small = mrs_scene.small_tables(array, BLOCK_SPEC)
@@ -1940,7 +1944,8 @@ def ddm_block_setup(case):
     fields = mrs_scene.config_words(spec)
     cfg = np.zeros(CFG_WORDS, np.uint32)
     for name, value in fields.items():
-        cfg[CFG[name]] = value & 0xFFFFFFFF
+        if name in CFG:
+            cfg[CFG[name]] = value & 0xFFFFFFFF
     cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
     array = mrs_scene.Array(7)
     small = mrs_scene.small_tables(array, case["table_sets"][0])

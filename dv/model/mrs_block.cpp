@@ -730,8 +730,8 @@ bool mrs_model::read_snapshot(Frame &frame, uint32_t range, uint32_t doppler, ui
   return ok && !format_bad;
 }
 
-// Test the list against the kept map, then keep the dilated map of this frame; returns
-// whether the kept map was unusable
+// Test the list against the kept map, then keep the dilated map of this frame. Returns
+// true when the kept map was not usable.
 bool mrs_model::disambiguate(const Frame &frame, const std::vector<uint16_t> &map,
                              const uint64_t *list, uint32_t length,
                              std::vector<uint32_t> &results) {
