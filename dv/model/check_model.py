@@ -30,7 +30,7 @@ class Int64OrNull(I64):
         return None if value is None else I64.from_param(value)
 
 
-# Words of the 32-word pending set; the velocity block at 0x1C0 has its own image
+# Words of the 32-word pending set, without the velocity block at 0x1C0
 CFG = {name: (offset - 0x100) // 4 for name, offset in mrs_scene.CFG_OFFSETS.items()
        if 0x100 <= offset < 0x180}
 DDM_CASE = os.path.join(HERE, "..", "tests", "cases", "model_ddm.json")
