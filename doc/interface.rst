@@ -837,9 +837,9 @@ cover the rounding of ``rho D`` and of the range migration.
      - 15
      - keeps the rule: ``a(n)`` is at least 12.8 bins except at ``n`` = 10, 20 and 30, where it is 0 and ``b(n)`` is 5.1, 10.2 and 15.4 bins
    * - 1/0.9 = 1.111 (0x471C)
-     - 0.0036 (0x00EC)
+     - 0.004/0.9 = 0.0044 (0x0123)
      - 15
-     - keeps the rule, as the odd pair of the row above: ``a(n)`` is at least 14.2 bins except at ``n`` = 9, 18 and 27, where it is below 0.1 and ``b(n)`` is 4.1, 8.3 and 12.4 bins
+     - keeps the rule, as the odd pair of the row above (the odd frames have the shorter loop, so their bins are wider and their migration per bin larger): ``a(n)`` is at least 14.2 bins except at ``n`` = 9, 18 and 27, where it is below 0.1 and ``b(n)`` is 5.1, 10.2 and 15.3 bins
    * - 1.25 (0x5000)
      - 0
      - 1
@@ -1047,7 +1047,7 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
      - records with two elevation targets
    * - 204:192
      - vel_resolved
-     - records with vel_resolved set
+     - records with vel_resolved set, those whose ring write failed included
 
 Interrupts
 ----------
