@@ -189,6 +189,12 @@ module mrs_cfar_vel_chk
                    && (cell_data.last == cell_final)
                    && (cell_data.value == map[{cell_row, cell_col}]));
 
+  // The unit reports the kept map written only after the last cell, since the
+  // pass would wait for it without end otherwise
+  a_dilate_done_after_cells :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dilate_done |-> frame_on && (cells == cells_all));
+
   // Stage done only after both passes and the kept map
   a_done_after_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
