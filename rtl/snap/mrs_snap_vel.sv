@@ -34,7 +34,7 @@ module mrs_snap_vel
   localparam int unsigned TURN_PROD_W = VEL_KS_W + TURN_W + 1;
   localparam int unsigned ROT_W = 18;
   localparam int unsigned ROT_FRAC = 16;
-  localparam int unsigned ROT_LOW_W = 8;
+  localparam int unsigned SAMPLE_LOW_W = 8;
   localparam int unsigned PROD_W = SAMPLE_W + ROT_W + 1;
   localparam int unsigned ROUND_W = PROD_W - ROT_FRAC;
   localparam int unsigned SINE_DELAY = 4;
@@ -139,17 +139,19 @@ module mrs_snap_vel
   assign coef_re = rotate_q[ROT_DELAY] ? rot_re : ONE;
   assign coef_im = rotate_q[ROT_DELAY] ? rot_im : '0;
 
+  // The sample is the split operand, so that each partial product has at most
+  // nine rows
   mrs_cmul #(
-    .A_W    (SAMPLE_W),
-    .B_W    (ROT_W),
-    .B_LOW_W(ROT_LOW_W)
+    .A_W    (ROT_W),
+    .B_W    (SAMPLE_W),
+    .B_LOW_W(SAMPLE_LOW_W)
   ) u_cmul (
     .clk (clk),
     .en  (1'b1),
-    .a_re(sample_q[ROT_DELAY-1].i),
-    .a_im(sample_q[ROT_DELAY-1].q),
-    .b_re(coef_re),
-    .b_im(coef_im),
+    .a_re(coef_re),
+    .a_im(coef_im),
+    .b_re(sample_q[ROT_DELAY-1].i),
+    .b_im(sample_q[ROT_DELAY-1].q),
     .p_re(prod_re),
     .p_im(prod_im)
   );
