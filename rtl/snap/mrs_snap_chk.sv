@@ -251,7 +251,8 @@ module mrs_snap_chk
   // had no read or format error
   always_ff @(posedge clk) begin
     if (meta_push && !meta_end) begin
-      rotate_expect_q <= frame_vel_q && list_head.resolved && (list_head.k != '0) && !meta_read_error;
+      rotate_expect_q <= frame_vel_q && list_head.resolved && (list_head.k != '0)
+                       && !meta_read_error;
       wraps_expect_q <= list_head.k;
     end
   end

@@ -86,7 +86,8 @@ module tb_snap;
 
     // Every consumer takes an element in every cycle
     function automatic bit free_running();
-      return unstalled && bf_ready == 100 && dml_ready == 100 && el_ready == 100 && meta_ready == 100;
+      return unstalled && bf_ready == 100 && dml_ready == 100 && el_ready == 100
+          && meta_ready == 100;
     endfunction
 
     // Beats of one snapshot read: whole groups of four blocks in BFP
@@ -451,7 +452,6 @@ module tb_snap;
       // Offer the first entry of a frame that starts right after the reset
       det_valid <= preload;
       det_sent  <= 0;
-      det_data  <= '0;
       if (frame.dets.size() == 0) begin
         det_data <= end_message(frame);
       end else begin
