@@ -42,7 +42,7 @@ module mrs_vel_score
     end
   end
 
-  // Test the candidate and take the distance to the own entry
+  // Test the candidate and take the distance to the detection's entry
   localparam int unsigned HERE = KEPT_LATENCY - 1;
 
   typedef struct packed {
