@@ -176,6 +176,13 @@ one ``mrs_det_msg_t`` per entry in list order with ``is_end`` 0 and ``total`` an
 frame's ``total`` and ``drops``. The list stays valid until that angle stage is
 done.
 
+Each entry also carries its velocity disambiguation result (``vel``), and the end
+marker carries ``vel_no_map``. Both are zero for a frame with the feature off
+and for an aborted frame with the feature off. For an aborted frame with the
+feature on, ``vel_no_map`` is 1 and there are no entries. Every list entry also
+keeps the detection's own map entry ``m[r][d]``, which the disambiguation pass
+sends with the entry and the stream leaves out.
+
 Passes and timing
 ~~~~~~~~~~~~~~~~~
 
@@ -187,7 +194,10 @@ of them. When there are more, the unit runs the same CFAR again to find the
 from the top, with 16 counters indexed by the next four key bits of the
 detections that match the bits fixed so far. A final pass then writes the
 detections whose key is at or above it. An overflowing frame therefore takes
-eight passes. The stage is done when the list is final.
+eight passes. With velocity disambiguation off, the stage is done when the list
+is final. With it on, the disambiguation and dilation passes of
+`Velocity disambiguation`_ follow, and the stage is done after the dilation
+pass.
 
 The map must not be written while a pass reads it. The sequencer makes sure of
 this, because Doppler of the next frame starts only after the detection stage is
