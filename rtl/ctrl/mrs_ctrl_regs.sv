@@ -80,6 +80,15 @@ module mrs_ctrl_regs
     value.dmle_tau1          = DMLE_TAU1_RESET;
     value.dmle_tau_noise     = DMLE_TAU_NOISE_RESET;
     value.dmle_tau2          = DMLE_TAU2_RESET;
+    value.vel                = 1'b0;
+    value.vel_k              = VEL_K_RESET;
+    value.vel_rho_even       = VEL_RHO_RESET;
+    value.vel_rho_odd        = VEL_RHO_RESET;
+    value.vel_mu_even        = '0;
+    value.vel_mu_odd         = '0;
+    value.vel_cand           = VEL_CAND_RESET;
+    value.vel_gain           = '0;
+    value.vel_weak           = VEL_WEAK_RESET;
     return value;
   endfunction
 
@@ -112,7 +121,8 @@ module mrs_ctrl_regs
     access_kind_t kind;
     kind = '0;
     kind.mapped = 1'b1;
-    kind.in_pending = (word >= REG_N_TX) && (word <= REG_DMLE_TAU2);
+    kind.in_pending = ((word >= REG_N_TX) && (word <= REG_DMLE_TAU2)) ||
+                      ((word >= REG_VEL_CTRL) && (word <= REG_VEL_WEAK));
     kind.ring_setup = (word == REG_RING_BASE_LO) || (word == REG_RING_BASE_HI) ||
                       (word == REG_RING_SIZE);
     case (word)
@@ -174,6 +184,7 @@ module mrs_ctrl_regs
   logic                                       geometry_ok;
   logic                                       ddm_ok;
   logic                                       dmle_ok;
+  logic                                       vel_ok;
   logic                                       ring_size_ok;
   logic                                       table_large;
   logic                                       table_refused;
@@ -285,6 +296,17 @@ module mrs_ctrl_regs
       REG_DMLE_TAU1:         read_view[15:0] = pending_q.dmle_tau1;
       REG_DMLE_TAU_NOISE:    read_view[15:0] = pending_q.dmle_tau_noise;
       REG_DMLE_TAU2:         read_view[15:0] = pending_q.dmle_tau2;
+      REG_VEL_CTRL: begin
+        read_view[VEL_CTRL_ENABLE]     = pending_q.vel;
+        read_view[VEL_CTRL_K+:VEL_K_W] = pending_q.vel_k;
+      end
+      REG_VEL_RHO_EVEN:      read_view[VEL_RHO_W-1:0] = pending_q.vel_rho_even;
+      REG_VEL_RHO_ODD:       read_view[VEL_RHO_W-1:0] = pending_q.vel_rho_odd;
+      REG_VEL_MU_EVEN:       read_view[VEL_MU_W-1:0] = pending_q.vel_mu_even;
+      REG_VEL_MU_ODD:        read_view[VEL_MU_W-1:0] = pending_q.vel_mu_odd;
+      REG_VEL_CAND:          read_view[VEL_MARGIN_W-1:0] = pending_q.vel_cand;
+      REG_VEL_GAIN:          read_view[VEL_MARGIN_W-1:0] = pending_q.vel_gain;
+      REG_VEL_WEAK:          read_view[VEL_MARGIN_W-1:0] = pending_q.vel_weak;
       default: begin
         if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_RUN)) begin
           read_view = counter_view;
@@ -319,6 +341,14 @@ module mrs_ctrl_regs
                    ((pending_q.dmle_len >= EL_LEN_W'(DMLE_LEN_MIN)) &&
                     (pending_q.dmle_len <= EL_LEN_W'(DMLE_LEN_MAX)));
 
+  // Check the velocity disambiguation limits only with the feature on, which DDM excludes
+  assign vel_ok = !pending_q.vel ||
+                  (!pending_q.ddm && (pending_q.vel_k != '0) &&
+                   (pending_q.vel_rho_even >= VEL_RHO_MIN) &&
+                   (pending_q.vel_rho_even <= VEL_RHO_MAX) &&
+                   (pending_q.vel_rho_odd >= VEL_RHO_MIN) &&
+                   (pending_q.vel_rho_odd <= VEL_RHO_MAX));
+
   // Table writes are judged on the in-use and busy state before this cycle
   assign table_large = (tbl_id_q == TBL_DIRECTION) || (tbl_id_q == TBL_PAIR) ||
                        (tbl_id_q == TBL_EL_DIRECTION) || (tbl_id_q == TBL_EL_PAIR);
@@ -337,7 +367,7 @@ module mrs_ctrl_regs
       if (kind_q.in_pending && armed_q) begin
         refused = 1'b1;
       end
-      if (commit && !armed_q && !(geometry_ok && ddm_ok && dmle_ok)) begin
+      if (commit && !armed_q && !(geometry_ok && ddm_ok && dmle_ok && vel_ok)) begin
         refused = 1'b1;
       end
       if (kind_q.ring_setup && configured_q) begin
@@ -469,6 +499,17 @@ module mrs_ctrl_regs
         REG_DMLE_TAU1:      pending_q.dmle_tau1 <= merged[15:0];
         REG_DMLE_TAU_NOISE: pending_q.dmle_tau_noise <= merged[15:0];
         REG_DMLE_TAU2:      pending_q.dmle_tau2 <= merged[15:0];
+        REG_VEL_CTRL: begin
+          pending_q.vel   <= merged[VEL_CTRL_ENABLE];
+          pending_q.vel_k <= merged[VEL_CTRL_K+:VEL_K_W];
+        end
+        REG_VEL_RHO_EVEN:   pending_q.vel_rho_even <= merged[VEL_RHO_W-1:0];
+        REG_VEL_RHO_ODD:    pending_q.vel_rho_odd <= merged[VEL_RHO_W-1:0];
+        REG_VEL_MU_EVEN:    pending_q.vel_mu_even <= merged[VEL_MU_W-1:0];
+        REG_VEL_MU_ODD:     pending_q.vel_mu_odd <= merged[VEL_MU_W-1:0];
+        REG_VEL_CAND:       pending_q.vel_cand <= merged[VEL_MARGIN_W-1:0];
+        REG_VEL_GAIN:       pending_q.vel_gain <= merged[VEL_MARGIN_W-1:0];
+        REG_VEL_WEAK:       pending_q.vel_weak <= merged[VEL_MARGIN_W-1:0];
         default:            ;
       endcase
     end

@@ -80,6 +80,17 @@ module mrs_ctrl_seq_chk
                                       (ctx[s].dmle_len <= EL_LEN_W'(N_EL)));
   end
 
+  // A frame in flight with velocity disambiguation on is a TDM frame that passed the limits
+  for (genvar s = 0; s < 2; s++) begin : g_vel
+    a_vel_limits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight[s] && ctx[s].vel |-> !ctx[s].ddm && (ctx[s].vel_k != '0) &&
+                                     (ctx[s].vel_rho_even >= VEL_RHO_MIN) &&
+                                     (ctx[s].vel_rho_even <= VEL_RHO_MAX) &&
+                                     (ctx[s].vel_rho_odd >= VEL_RHO_MIN) &&
+                                     (ctx[s].vel_rho_odd <= VEL_RHO_MAX));
+  end
+
   // Acquisition ends once per admitted frame
   a_acq_done_once :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -376,6 +376,8 @@ module tb_ctrl;
 
   `include "tb_ctrl_dmle.svh"
 
+  `include "tb_ctrl_vel.svh"
+
   initial begin
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -386,6 +388,7 @@ module tb_ctrl;
     step_first_cycle_access();
     step_reset_values();
     step_dmle_reset_values();
+    step_vel_reset_values();
     step_read_only();
     step_read_write();
     step_tables();
@@ -403,6 +406,10 @@ module tb_ctrl;
     step_dmle_commit_check();
     step_dmle_contexts();
     step_dmle_tables();
+    step_vel_registers();
+    step_vel_commit_check();
+    step_vel_contexts();
+    step_vel_long_detection();
     step_reset_traffic();
 
     $display(
@@ -411,9 +418,13 @@ module tb_ctrl;
       cov_admit_stall, cov_aborted_stages);
     $display("coverage: elevation table writes %0d accepted, %0d refused", cov_el_table_writes,
              cov_el_table_refused);
+    $display(
+      "coverage: velocity disambiguation commits %0d accepted, %0d refused, Doppler starts held by detection %0d",
+      cov_vel_accepted, cov_vel_refused, cov_doppler_after_detect);
     if (cov_same_cycle_write == 0 || cov_same_cycle_commit == 0 || cov_w1c_vs_event == 0 ||
         cov_tbl_in_use == 0 || cov_admit_stall == 0 || cov_aborted_stages == 0 ||
-        cov_el_table_writes == 0 || cov_el_table_refused == 0) begin
+        cov_el_table_writes == 0 || cov_el_table_refused == 0 || cov_vel_accepted == 0 ||
+        cov_vel_refused == 0 || cov_doppler_after_detect == 0) begin
       fail("a required case was not reached");
     end
     if (errors != 0) begin

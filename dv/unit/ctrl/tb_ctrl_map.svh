@@ -55,8 +55,17 @@ localparam logic [15:0] A_DMLE_TAU1 = 16'h174;
 localparam logic [15:0] A_DMLE_TAU_NOISE = 16'h178;
 localparam logic [15:0] A_DMLE_TAU2 = 16'h17C;
 localparam logic [15:0] A_LAST = A_DMLE_TAU2;
+localparam logic [15:0] A_VEL_CTRL = 16'h1C0;
+localparam logic [15:0] A_VEL_RHO_EVEN = 16'h1C4;
+localparam logic [15:0] A_VEL_RHO_ODD = 16'h1C8;
+localparam logic [15:0] A_VEL_MU_EVEN = 16'h1CC;
+localparam logic [15:0] A_VEL_MU_ODD = 16'h1D0;
+localparam logic [15:0] A_VEL_CAND = 16'h1D4;
+localparam logic [15:0] A_VEL_GAIN = 16'h1D8;
+localparam logic [15:0] A_VEL_WEAK = 16'h1DC;
+localparam logic [15:0] A_VEL_LAST = A_VEL_WEAK;
 
-localparam int unsigned N_WORDS = 'h60;
+localparam int unsigned N_WORDS = 'h78;
 
 // ID value and error status bits
 localparam logic [31:0] ID_EXP = 32'h4D52_0103;
@@ -94,6 +103,17 @@ localparam logic [31:0] DMLE_CTRL_RESET_EXP = 32'h0800;
 localparam logic [31:0] DMLE_TAU1_RESET_EXP = 32'd1311;
 localparam logic [31:0] DMLE_TAU_NOISE_RESET_EXP = 32'd304;
 localparam logic [31:0] DMLE_TAU2_RESET_EXP = 32'd16384;
+
+// Velocity disambiguation control fields, reset values and limits
+localparam int VEL_ENABLE = 0;
+localparam int VEL_K_LSB = 8;
+localparam int VEL_K_MAX = 15;
+localparam logic [31:0] VEL_CTRL_RESET_EXP = 32'h0F00;
+localparam logic [31:0] VEL_RHO_RESET_EXP = 32'h4000;
+localparam logic [31:0] VEL_CAND_RESET_EXP = 32'h1000;
+localparam logic [31:0] VEL_WEAK_RESET_EXP = 32'h0100;
+localparam int VEL_RHO_MIN_EXP = 'h2000;
+localparam int VEL_RHO_MAX_EXP = 'h7FFF;
 
 // Reset values of the tuning registers whose values the datapath sets
 localparam logic [31:0] TAU1_RESET_EXP = 32'd1311;
@@ -239,6 +259,19 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
             info.reset = DMLE_TAU2_RESET_EXP;
           end
           default: info.mask = 32'hFF;
+        endcase
+      end else if (a >= A_VEL_CTRL && a <= A_VEL_LAST) begin
+        info.pending = 1;
+        info.mask = 32'hFFFF;
+        case (a)
+          A_VEL_CTRL: begin
+            info.mask  = 32'hF01;
+            info.reset = VEL_CTRL_RESET_EXP;
+          end
+          A_VEL_RHO_EVEN, A_VEL_RHO_ODD: info.reset = VEL_RHO_RESET_EXP;
+          A_VEL_CAND: info.reset = VEL_CAND_RESET_EXP;
+          A_VEL_WEAK: info.reset = VEL_WEAK_RESET_EXP;
+          default: ;
         endcase
       end else begin
         info.mapped = 0;

@@ -141,6 +141,15 @@
     c.dmle_tau1 = reg_value(A_DMLE_TAU1) [15:0];
     c.dmle_tau_noise = reg_value(A_DMLE_TAU_NOISE) [15:0];
     c.dmle_tau2 = reg_value(A_DMLE_TAU2) [15:0];
+    c.vel = reg_value(A_VEL_CTRL) [VEL_ENABLE];
+    c.vel_k = reg_value(A_VEL_CTRL) [VEL_K_LSB+:VEL_K_W];
+    c.vel_rho_even = reg_value(A_VEL_RHO_EVEN) [15:0];
+    c.vel_rho_odd = reg_value(A_VEL_RHO_ODD) [15:0];
+    c.vel_mu_even = reg_value(A_VEL_MU_EVEN) [15:0];
+    c.vel_mu_odd = reg_value(A_VEL_MU_ODD) [15:0];
+    c.vel_cand = reg_value(A_VEL_CAND) [15:0];
+    c.vel_gain = reg_value(A_VEL_GAIN) [15:0];
+    c.vel_weak = reg_value(A_VEL_WEAK) [15:0];
     return c;
   endfunction
 
@@ -162,6 +171,19 @@
     bit enable = reg_value(A_DMLE_CTRL) [DMLE_ENABLE];
     int len = reg_value(A_DMLE_CTRL) [DMLE_LEN_LSB+:EL_LEN_W];
     return !enable || (len >= DMLE_LEN_MIN && len <= DMLE_LEN_MAX);
+  endfunction
+
+  // Check the velocity disambiguation limits, only with ENABLE set: TDM, K from
+  // 1 to 15 and both rho values from 0x2000 to 0x7FFF
+  function automatic bit velocity_ok();
+    bit enable = reg_value(A_VEL_CTRL) [VEL_ENABLE];
+    int k = reg_value(A_VEL_CTRL) [VEL_K_LSB+:4];
+    int rho_even = reg_value(A_VEL_RHO_EVEN) [15:0];
+    int rho_odd = reg_value(A_VEL_RHO_ODD) [15:0];
+    bit ddm = reg_value(A_MIMO_MODE) [0];
+    return !enable || (!ddm && k >= 1 && k <= VEL_K_MAX &&
+                       rho_even >= VEL_RHO_MIN_EXP && rho_even <= VEL_RHO_MAX_EXP &&
+                       rho_odd >= VEL_RHO_MIN_EXP && rho_odd <= VEL_RHO_MAX_EXP);
   endfunction
 
   // A frame is in flight from the cycle after its admission until its angle stage is done
@@ -258,7 +280,7 @@
     reg_info_t info = reg_info(a);
     if (!info.mapped || info.read_only) return 1;
     if (info.pending && m_armed) return 1;
-    if (a == A_CTRL && merged[0] && !m_armed && !(geometry_ok() && elevation_ok())) return 1;
+    if (a == A_CTRL && merged[0] && !m_armed && !(geometry_ok() && elevation_ok() && velocity_ok())) return 1;
     if ((a == A_RING_BASE_LO || a == A_RING_BASE_HI || a == A_RING_SIZE) && m_configured) return 1;
     if (a == A_RING_SIZE && (merged[4:0] < 4 || merged[4:0] > 16)) return 1;
     if (a == A_TBL_DATA) begin

@@ -64,7 +64,7 @@
 
   // Read every register and compare with the reset value
   task automatic check_reset_values();
-    for (int a = 0; a <= A_LAST; a += 4) begin
+    for (int a = 0; a <= A_VEL_LAST + 4; a += 4) begin
       reg_info_t info = reg_info(16'(a));
       logic [31:0] rdata;
       apb_read(16'(a), rdata, info.mapped ? 0 : 1);
@@ -210,6 +210,7 @@
       A_TBL_INDEX
     };
     for (int a = A_N_TX; a <= A_LAST; a += 4) rw.push_back(16'(a));
+    for (int a = A_VEL_CTRL; a <= A_VEL_LAST; a += 4) rw.push_back(16'(a));
     for (int round = 0; round < 6; round++) begin
       foreach (rw[i]) begin
         logic [31:0] value = $urandom;
@@ -371,6 +372,7 @@
       end
       7: apb_write(A_IRQ_STATUS, $urandom, 4'($urandom));
       8: apb_write(A_ERR_STATUS, $urandom, 4'($urandom));
+      9: apb_write(16'(A_VEL_CTRL + 4 * $urandom_range(7, 0)), $urandom, 4'($urandom));
       10: begin
         logic [31:0] value = $urandom;
         value[11:8] = 4'($urandom_range(9, 2));
@@ -421,6 +423,7 @@
     // Leave a set that passes the commit check for the steps that follow
     disarm();
     apb_write(A_DMLE_CTRL, 32'h0800, 4'hF, 0);
+    apb_write(A_VEL_CTRL, VEL_CTRL_RESET_EXP, 4'hF, 0);
     events_random = 0;
     ev_drive = '0;
     abort_percent = 0;
