@@ -17,7 +17,7 @@ module mrs_pcw
 );
 
   // Entries carry data in their low bits, the rest is written as zero
-  localparam int unsigned ENTRY_W = 222;
+  localparam int unsigned ENTRY_W = 224;
   localparam int unsigned FIFO_W = ENTRY_W + 1;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
@@ -37,6 +37,8 @@ module mrs_pcw
   logic          [     SEQ_W-1:0] requests_q;
   logic          [          15:0] read_errors_q;
   logic          [     SEQ_W-1:0] el_pairs_q;
+  logic          [     SEQ_W-1:0] vel_resolved_q;
+  logic                           vel_no_map_q;
   logic          [          15:0] failed_q;
   logic                           capped_q;
   logic                           format_error_q;
@@ -51,6 +53,8 @@ module mrs_pcw
   mrs_dml2_res_t                  dml2_in;
   mrs_dmle_res_t                  dmle_in;
   mrs_fstat_t                     fstat;
+  logic                           frame_vel;
+  logic          [  VEL_KS_W-1:0] vel_wraps;
 
   logic                           results_valid;
   logic                           take_record;
@@ -82,6 +86,11 @@ module mrs_pcw
   assign dml2_in = mrs_dml2_res_t'(dml2_res.data);
   assign dmle_in = mrs_dmle_res_t'(dmle_res.data);
   assign fstat = cfg.fstat[slot_q];
+  assign frame_vel = cfg.ctx[slot_q].vel;
+
+  // Unwrapped index d_s + 128 k. The bin keeps the low bits, and a negative
+  // bin lowers the wrap count above them by one.
+  assign vel_wraps = meta_in.vel.k - VEL_KS_W'(meta_in.det.doppler[DOPPLER_W-1]);
 
   // Join the results of one detection. DML2 answers only the requests, in order.
   assign results_valid = bf_res.valid && dml1_res.valid && dmle_res.valid &&
@@ -123,6 +132,13 @@ module mrs_pcw
     record.doppler_full            = meta_in.ddm.doppler_full;
     record.rotation                = meta_in.ddm.rotation;
     record.ddm_exp                 = meta_in.ddm.exp;
+
+    // Velocity disambiguation result, kept for a failed snapshot
+    if (frame_vel) begin
+      record.doppler_full = {vel_wraps, meta_in.det.doppler};
+      record.vel_resolved = meta_in.vel.resolved;
+      record.vel_weak     = meta_in.vel.weak_rival;
+    end
 
     // Angles of a snapshot that was read
     if (!meta_in.read_error) begin
@@ -168,10 +184,13 @@ module mrs_pcw
     summary.format_error               = fstat.format_error || format_error_q;
     summary.ddm                        = cfg.ctx[slot_q].ddm;
     summary.dmle                       = cfg.ctx[slot_q].dmle;
+    summary.vel                        = frame_vel;
+    summary.vel_no_map                 = frame_vel && vel_no_map_q;
     summary.range_overflow_count       = fstat.range_overflow_count;
     summary.doppler_overflow_count     = fstat.doppler_overflow_count;
     summary.read_errors                = read_errors_q;
     summary.el_pairs                   = el_pairs_q;
+    summary.vel_resolved               = vel_resolved_q;
   end
 
   // Frame control
@@ -215,6 +234,8 @@ module mrs_pcw
       requests_q     <= '0;
       read_errors_q  <= '0;
       el_pairs_q     <= '0;
+      vel_resolved_q <= '0;
+      vel_no_map_q   <= 1'b0;
       failed_q       <= '0;
       capped_q       <= 1'b0;
       format_error_q <= 1'b0;
@@ -229,6 +250,8 @@ module mrs_pcw
         requests_q     <= '0;
         read_errors_q  <= '0;
         el_pairs_q     <= '0;
+        vel_resolved_q <= '0;
+        vel_no_map_q   <= 1'b0;
         failed_q       <= '0;
         capped_q       <= 1'b0;
         format_error_q <= 1'b0;
@@ -240,12 +263,14 @@ module mrs_pcw
           requests_q     <= requests_q + SEQ_W'(dml1_in.requested);
           read_errors_q  <= read_errors_q + 16'(meta_in.read_error);
           el_pairs_q     <= el_pairs_q + SEQ_W'(record.el_count == 2'd2);
+          vel_resolved_q <= vel_resolved_q + SEQ_W'(record.vel_resolved);
           capped_q       <= capped_q || dml1_in.capped;
           format_error_q <= format_error_q || meta_in.format_error;
         end
         if (take_end) begin
-          total_q <= meta_in.total;
-          drops_q <= meta_in.drops;
+          total_q      <= meta_in.total;
+          drops_q      <= meta_in.drops;
+          vel_no_map_q <= meta_in.vel_no_map;
         end
         if (record_error) begin
           failed_q <= failed_q + 1'b1;

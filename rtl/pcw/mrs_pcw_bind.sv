@@ -40,5 +40,19 @@ bind mrs_pcw mrs_pcw_chk u_pcw_chk (
   .frame_ddm        (cfg.ctx[slot_q].ddm),
   .frame_n_tx       (cfg.ctx[slot_q].n_tx),
   .frame_dmle       (cfg.ctx[slot_q].dmle),
-  .dmle_result      (dmle_in)
+  .dmle_result      (dmle_in),
+  .meta_vel         (meta_in.vel),
+  .meta_vel_no_map  (meta_in.vel_no_map),
+  .frame_vel        (cfg.ctx[slot_q].vel),
+  .frame_vel_k      (cfg.ctx[slot_q].vel_k),
+  .frame_aborted    (aborted_q),
+  .record_taken     (take_record),
+  .record_full      (record.doppler_full),
+  .record_resolved  (record.vel_resolved),
+  .record_weak      (record.vel_weak),
+  .summary_taken    (take_summary),
+  .summary_records  (summary.records),
+  .summary_vel      (summary.vel),
+  .summary_no_map   (summary.vel_no_map),
+  .summary_resolved (summary.vel_resolved)
 );

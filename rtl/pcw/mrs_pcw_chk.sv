@@ -3,38 +3,57 @@
 module mrs_pcw_chk
   import mrs_pkg::*;
 (
-  input logic                          clk,
-  input logic                          rst_n,
-  input logic                          idle,
-  input logic                          records,
-  input logic                          start,
-  input logic                          done,
-  input logic                          meta_ready,
-  input logic                          bf_ready,
-  input logic                          dml1_ready,
-  input logic                          dml2_ready,
-  input logic                          dmle_ready,
-  input logic                          meta_valid,
-  input logic                          meta_end,
-  input logic                          meta_read_error,
-  input logic                          meta_format_error,
-  input logic          [DOPPLER_W-1:0] meta_doppler,
-  input mrs_ddm_res_t                  meta_ddm,
-  input logic                          frame_ddm,
-  input logic          [          3:0] frame_n_tx,
-  input logic                          frame_dmle,
-  input mrs_dmle_res_t                 dmle_result
+  input logic                               clk,
+  input logic                               rst_n,
+  input logic                               idle,
+  input logic                               records,
+  input logic                               start,
+  input logic                               done,
+  input logic                               meta_ready,
+  input logic                               bf_ready,
+  input logic                               dml1_ready,
+  input logic                               dml2_ready,
+  input logic                               dmle_ready,
+  input logic                               meta_valid,
+  input logic                               meta_end,
+  input logic                               meta_read_error,
+  input logic                               meta_format_error,
+  input logic          [     DOPPLER_W-1:0] meta_doppler,
+  input mrs_ddm_res_t                       meta_ddm,
+  input logic                               frame_ddm,
+  input logic          [               3:0] frame_n_tx,
+  input logic                               frame_dmle,
+  input mrs_dmle_res_t                      dmle_result,
+  input mrs_vel_res_t                       meta_vel,
+  input logic                               meta_vel_no_map,
+  input logic                               frame_vel,
+  input logic          [       VEL_K_W-1:0] frame_vel_k,
+  input logic                               frame_aborted,
+  input logic                               record_taken,
+  input logic signed   [DOPPLER_FULL_W-1:0] record_full,
+  input logic                               record_resolved,
+  input logic                               record_weak,
+  input logic                               summary_taken,
+  input logic          [         SEQ_W-1:0] summary_records,
+  input logic                               summary_vel,
+  input logic                               summary_no_map,
+  input logic          [         SEQ_W-1:0] summary_resolved
 );
 
   localparam logic signed [DDM_EXP_W-1:0] EXP_MAX = 6;
+  localparam int VEL_FULL_MIN = -1984;
+  localparam int VEL_FULL_MAX = 1983;
 
   logic                             detection;
+  logic                             end_marker;
+  logic                             vel_seen_q;
   logic signed [DOPPLER_FULL_W-1:0] folded;
   logic signed [DOPPLER_FULL_W-1:0] half_span;
 
-  assign detection = records && meta_valid && !meta_end;
-  assign folded    = {{(DOPPLER_FULL_W - DOPPLER_W) {meta_doppler[DOPPLER_W-1]}}, meta_doppler};
-  assign half_span = signed'(DOPPLER_FULL_W'(frame_n_tx) * DOPPLER_FULL_W'(N_DOPPLER / 2));
+  assign detection  = records && meta_valid && !meta_end;
+  assign end_marker = records && meta_valid && meta_end;
+  assign folded     = {{(DOPPLER_FULL_W - DOPPLER_W) {meta_doppler[DOPPLER_W-1]}}, meta_doppler};
+  assign half_span  = signed'(DOPPLER_FULL_W'(frame_n_tx) * DOPPLER_FULL_W'(N_DOPPLER / 2));
 
   // One frame at a time
   a_start_idle :
@@ -91,5 +110,64 @@ module mrs_pcw_chk
   a_dmle_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     dmle_ready && frame_dmle && !meta_read_error |-> dmle_result.count inside {2'd1, 2'd2});
+
+  // Velocity disambiguation is a TDM feature and gives nothing with the feature off
+  a_vel_tdm :
+  assert property (@(posedge clk) disable iff (!rst_n) records && frame_vel |-> !frame_ddm);
+  a_vel_off :
+  assert property (@(posedge clk) disable iff (!rst_n) detection && !frame_vel |-> meta_vel == '0);
+  a_vel_end_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_marker && !frame_vel |-> !meta_vel_no_map);
+
+  // Only a resolved detection has a wrap count, within -K to K, and a weak one is unresolved
+  a_vel_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    detection && frame_vel |-> (meta_vel.resolved || (meta_vel.k == '0)) &&
+                               !(meta_vel.resolved && meta_vel.weak_rival) &&
+                               (int'(meta_vel.k) <= int'(frame_vel_k)) &&
+                               (int'(meta_vel.k) >= -int'(frame_vel_k)));
+
+  // An aborted frame never has a usable kept map, and a frame without one resolves nothing
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      vel_seen_q <= 1'b0;
+    end else if (detection && meta_ready && (meta_vel.resolved || meta_vel.weak_rival)) begin
+      vel_seen_q <= 1'b1;
+    end
+  end
+
+  a_vel_aborted_no_map :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_marker && frame_vel && frame_aborted |-> meta_vel_no_map);
+  a_vel_no_map_unresolved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    end_marker && frame_vel && meta_vel_no_map |-> !vel_seen_q);
+
+  // Records of a frame with the feature off carry the fields of release 1.3
+  a_vel_record_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_taken && !frame_vel |-> !record_resolved && !record_weak &&
+                                   (record_full == meta_ddm.doppler_full));
+
+  // With the feature on, the unwrapped index folds onto the bin and is d_s when unresolved
+  a_vel_record_full :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_taken && frame_vel |-> (record_full[DOPPLER_W-1:0] == meta_doppler) &&
+                                  (int'(record_full) >= VEL_FULL_MIN) &&
+                                  (int'(record_full) <= VEL_FULL_MAX) &&
+                                  (record_resolved || (record_full == folded)) &&
+                                  (record_resolved == meta_vel.resolved) &&
+                                  (record_weak == meta_vel.weak_rival));
+
+  // Summary fields of the feature
+  a_vel_summary_off :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    summary_taken && !frame_vel |-> !summary_vel && !summary_no_map &&
+                                    (summary_resolved == '0));
+  a_vel_summary_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    summary_taken |-> (summary_resolved <= summary_records) &&
+                      (!summary_no_map || (summary_resolved == '0)));
 
 endmodule

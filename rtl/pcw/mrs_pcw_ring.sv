@@ -3,7 +3,7 @@
 module mrs_pcw_ring
   import mrs_pkg::*;
 #(
-  parameter int unsigned ENTRY_W = 222
+  parameter int unsigned ENTRY_W = 224
 ) (
   input logic clk,
   input logic rst_n,

@@ -101,6 +101,9 @@ module tb_pcw;
     logic [7:0]  el_dml_frac;
     logic [5:0]  el_index2;
     bit          el_edge;
+    bit          vel_resolved;
+    bit          vel_weak;
+    int          vel_k;
   } det_t;
 
   typedef struct {
@@ -110,6 +113,9 @@ module tb_pcw;
     bit         ddm;
     int         sub_bands;
     bit         dmle;
+    bit         vel;
+    int         vel_k_max;
+    bit         vel_no_map;
     mrs_fstat_t fstat;
     int         total;
     int         drops;
@@ -166,6 +172,14 @@ module tb_pcw;
       e[215:208] = (d.el_count == 2'd1 && !d.el_edge) ? d.el_dml_frac : 8'd0;
       e[221:216] = (d.el_count == 2'd2) ? d.el_index2 : 6'd0;
     end
+
+    // Unwrapped Doppler index and flags, kept for a failed snapshot
+    if (f.vel) begin
+      int folded = (d.doppler < 64) ? int'(d.doppler) : int'(d.doppler) - 128;
+      e[171:160] = 12'(folded + 128 * d.vel_k);
+      e[222]     = d.vel_resolved;
+      e[223]     = d.vel_weak;
+    end
     return e;
   endfunction
 
@@ -175,15 +189,17 @@ module tb_pcw;
     int requests = 0;
     int read_errors = 0;
     int el_pairs = 0;
+    int vel_resolved = 0;
     bit capped = 0;
     bit format_error = f.fstat.format_error;
-    logic [10:0] flags = '0;
+    logic [12:0] flags = '0;
     foreach (f.dets[i]) begin
       requests += f.dets[i].requested;
       read_errors += f.dets[i].read_error;
       capped |= f.dets[i].capped;
       format_error |= f.dets[i].format_error;
       el_pairs += f.dmle && !f.dets[i].read_error && f.dets[i].el_count == 2'd2;
+      vel_resolved += f.vel && f.dets[i].vel_resolved;
     end
     flags[0] = f.aborted || f.fstat.aborted;
     flags[1] = f.fstat.tile_read_error;
@@ -196,6 +212,8 @@ module tb_pcw;
     flags[8] = format_error;
     flags[9] = f.ddm;
     flags[10] = f.dmle;
+    flags[11] = f.vel;
+    flags[12] = f.vel && f.vel_no_map;
     e[15:0] = 16'(f.frame);
     e[28:16] = 13'(n);
     e[31:30] = 2'd2;
@@ -204,11 +222,12 @@ module tb_pcw;
     e[79:64] = 16'(f.drops);
     e[95:80] = 16'(failed);
     e[108:96] = 13'(requests);
-    e[122:112] = flags;
+    e[124:112] = flags;
     e[143:128] = f.fstat.range_overflow_count;
     e[159:144] = f.fstat.doppler_overflow_count;
     e[175:160] = 16'(read_errors);
     e[188:176] = 13'(el_pairs);
+    e[204:192] = 13'(vel_resolved);
     return e;
   endfunction
 
@@ -219,8 +238,8 @@ module tb_pcw;
   // Every draw is a statement of its own. The simulator's optimized build
   // evaluated a draw in the unselected arm of a conditional operator, and the
   // coverage build did not, so the stimulus of a seed depended on the build.
-  localparam int FRAME_DRAWS = 10;
-  localparam int DET_DRAWS = 26;
+  localparam int FRAME_DRAWS = 13;
+  localparam int DET_DRAWS = 28;
 
   // Draws of make_frame alone, without the abort and size picks of run_frames
   localparam int MAKE_DRAWS = FRAME_DRAWS - 2;
@@ -243,10 +262,14 @@ module tb_pcw;
     process::self().set_randstate(end_state);
   endtask
 
+  localparam int VEL_K_MAX_TB = 15;
+
   int pct_requested = 30;
   int pct_read_error = 10;
   int pct_ddm = 0;
   int pct_dmle = 30;
+  int pct_vel = 0;
+  int pct_no_map = 20;
 
   // Demultiplexer fields of a detection: rotation q0, exponent e and the weak
   // flag, with the full Doppler index d_s + 128 q0 wrapped to -64 M to 64 M - 1.
@@ -307,7 +330,26 @@ module tb_pcw;
     return r;
   endfunction
 
-  function automatic det_t random_det(input bit ddm, input int sub_bands);
+  // Velocity disambiguation result of a detection: resolved with a wrap count
+  // from -K to K (0 included), weak, or unresolved. A frame with the feature
+  // off or without a usable kept map resolves nothing.
+  function automatic det_t set_vel(input det_t d, input bit vel, input bit no_map, input int kind,
+                                   input int k);
+    d.vel_resolved = 0;
+    d.vel_weak = 0;
+    d.vel_k = 0;
+    if (!vel || no_map) return d;
+    if (kind < 6) begin
+      d.vel_resolved = 1;
+      d.vel_k = k;
+    end else if (kind < 8) begin
+      d.vel_weak = 1;
+    end
+    return d;
+  endfunction
+
+  function automatic det_t random_det(input bit ddm, input int sub_bands, input bit vel = 0,
+                                      input int vel_k_max = 0, input bit no_map = 0);
     det_t d;
     int unsigned capped_pick;
     int unsigned format_pick;
@@ -319,6 +361,8 @@ module tb_pcw;
     int unsigned el_second_pick;
     int unsigned el_dml_frac_pick;
     int unsigned el_side_pick;
+    int unsigned vel_kind_pick;
+    int unsigned vel_k_pick;
     d.range_bin = 8'($urandom);
     d.doppler = 7'($urandom);
     d.snr = 9'($urandom);
@@ -351,6 +395,10 @@ module tb_pcw;
     el_side_pick = $urandom_range(1, 0);
     d = set_dmle(d, int'(el_kind_pick), int'(el_first_pick), int'(el_second_pick),
                  8'(el_dml_frac_pick), el_side_pick == 1);
+    vel_kind_pick = $urandom_range(9, 0);
+    vel_k_pick = $urandom_range(2 * VEL_K_MAX_TB, 0);
+    d = set_vel(d, vel, no_map, int'(vel_kind_pick),
+                int'(vel_k_pick) % (2 * vel_k_max + 1) - vel_k_max);
     return d;
   endfunction
 
@@ -394,6 +442,11 @@ module tb_pcw;
       m.ddm.rotation = d.rotation;
       m.ddm.exp = d.ddm_exp;
       m.ddm.doppler_full = d.doppler_full;
+      if (f.vel) begin
+        m.vel.resolved = d.vel_resolved;
+        m.vel.weak_rival = d.vel_weak;
+        m.vel.k = VEL_KS_W'(d.vel_k);
+      end
       m.total = 16'($urandom);
       m.drops = 16'($urandom);
       meta_q.push_back(m);
@@ -429,6 +482,7 @@ module tb_pcw;
     m.read_error = 1'($urandom);
     m.total = 16'(f.total);
     m.drops = 16'(f.drops);
+    m.vel_no_map = f.vel && f.vel_no_map;
     meta_q.push_back(m);
   endtask
 
@@ -605,6 +659,8 @@ module tb_pcw;
     cfg.ctx[f.slot].ddm = f.ddm;
     cfg.ctx[f.slot].n_tx = 4'(f.sub_bands);
     cfg.ctx[f.slot].dmle = f.dmle;
+    cfg.ctx[f.slot].vel = f.vel;
+    cfg.ctx[f.slot].vel_k = VEL_K_W'(f.vel_k_max);
     angle_stage.frame = 16'(f.frame);
     angle_stage.slot = f.slot;
     angle_stage.aborted = f.aborted;
@@ -641,6 +697,9 @@ module tb_pcw;
     int unsigned ddm_pick;
     int unsigned sub_band_pick;
     int unsigned dmle_pick;
+    int unsigned vel_pick;
+    int unsigned vel_k_max_pick;
+    int unsigned no_map_pick;
     ddm_pick = $urandom_range(99, 0);
     sub_band_pick = $urandom_range(N_TX_MAX, DDM_M_MIN);
     fstat_low = $urandom;
@@ -649,6 +708,9 @@ module tb_pcw;
     drop_pick = $urandom_range(3, 0);
     drop_count = $urandom_range(500, 1);
     dmle_pick = $urandom_range(99, 0);
+    vel_pick = $urandom_range(99, 0);
+    vel_k_max_pick = $urandom_range(VEL_K_MAX_TB, 1);
+    no_map_pick = $urandom_range(99, 0);
     f.frame = number;
     f.slot = 1'(number);
     f.aborted = aborted;
@@ -659,7 +721,11 @@ module tb_pcw;
     f.ddm = ddm_pick < pct_ddm;
     f.sub_bands = int'(sub_band_pick);
     f.dmle = dmle_pick < pct_dmle;
-    for (int i = 0; i < count; i++) f.dets.push_back(random_det(f.ddm, f.sub_bands));
+    f.vel = !f.ddm && vel_pick < pct_vel;
+    f.vel_k_max = int'(vel_k_max_pick);
+    f.vel_no_map = f.vel && (aborted || no_map_pick < pct_no_map);
+    for (int i = 0; i < count; i++)
+      f.dets.push_back(random_det(f.ddm, f.sub_bands, f.vel, f.vel_k_max, f.vel_no_map));
     return f;
   endfunction
 
@@ -705,6 +771,16 @@ module tb_pcw;
   int     cov_el_skipped = 0;
   int     cov_el_summaries = 0;
   int     cov_el_pair_summaries = 0;
+  int     cov_vel_resolved = 0;
+  int     cov_vel_weak = 0;
+  int     cov_vel_unresolved = 0;
+  int     cov_vel_failed_kept = 0;
+  int     cov_vel_full_min = 0;
+  int     cov_vel_full_max = 0;
+  int     cov_vel_summaries = 0;
+  int     cov_vel_no_map = 0;
+  int     cov_vel_aborted = 0;
+  int     cov_vel_counted = 0;
 
   // Records whose inputs the writer has taken, and records it has issued
   int     records_taken = 0;
@@ -839,6 +915,14 @@ module tb_pcw;
                 cov_el_pairs += (e.data[193:192] == 2'd2);
                 cov_el_skipped += (e.data[193:192] == 2'd0);
               end
+              if (frames[e.frame_index].vel) begin
+                cov_vel_resolved += e.data[222];
+                cov_vel_weak += e.data[223];
+                cov_vel_unresolved += !e.data[222] && !e.data[223];
+                cov_vel_failed_kept += e.data[57] && (e.data[222] || e.data[223]);
+                cov_vel_full_min += (e.data[171:160] == 12'(-1984));
+                cov_vel_full_max += (e.data[171:160] == 12'(1983));
+              end
             end else begin
               cov_format_from_fstat += e.data[120] && frames[e.frame_index].fstat.format_error;
               cov_format_from_records += e.data[120] && !frames[e.frame_index].fstat.format_error;
@@ -850,6 +934,10 @@ module tb_pcw;
               cov_tdm_summaries += !e.data[121];
               cov_el_summaries += e.data[122];
               cov_el_pair_summaries += (e.data[188:176] != 0);
+              cov_vel_summaries += e.data[123];
+              cov_vel_no_map += e.data[124];
+              cov_vel_aborted += e.data[123] && e.data[112];
+              cov_vel_counted += (e.data[204:192] != 0);
             end
             error_pick   = $urandom_range(99, 0);
             latency_pick = $urandom_range(latency_max, latency_min);
@@ -1239,12 +1327,83 @@ module tb_pcw;
     gap_pct = 50;
     dmle_gap_pct = -1;
 
+    $display("-- velocity disambiguation records: resolved, weak, unresolved and the index ends");
+    for (int vel = 1; vel >= 0; vel--) begin
+      frame_t f;
+      int     doppler_bins[14] = '{64, 63, 0, 127, 64, 63, 1, 100, 27, 5, 90, 64, 63, 40};
+      int     wraps[14]        = '{-15, 15, 0, 1, 15, -15, -1, -7, 3, 0, 0, 0, 0, 0};
+      f = make_frame(frame_number, 0, 0);
+      f.ddm = 0;
+      f.vel = vel;
+      f.vel_k_max = 15;
+      f.vel_no_map = 0;
+      foreach (doppler_bins[k]) begin
+        det_t d;
+        d = random_det(0, f.sub_bands);
+        d.doppler = 7'(doppler_bins[k]);
+        d.read_error = (k == 7 || k == 8 || k == 10);
+        d.format_error = (k == 8);
+        d = set_vel(d, f.vel, 0, (k < 9) ? 0 : (k < 11) ? 6 : 8, wraps[k]);
+        f.dets.push_back(d);
+      end
+      f.total = f.dets.size() + f.drops;
+      run_frame(f);
+      frame_number++;
+    end
+
+    $display("-- velocity disambiguation without a usable kept map");
+    for (int aborted = 0; aborted < 2; aborted++) begin
+      frame_t f;
+      f = make_frame(frame_number, 0, aborted);
+      f.ddm = 0;
+      f.vel = 1;
+      f.vel_k_max = 15;
+      f.vel_no_map = 1;
+      if (!aborted) begin
+        for (int k = 0; k < 8; k++) begin
+          det_t d;
+          d = random_det(0, f.sub_bands, 1, 15, 1);
+          d.read_error = (k == 3);
+          d.format_error = 0;
+          f.dets.push_back(d);
+        end
+      end
+      f.total = f.dets.size() + f.drops;
+      run_frame(f);
+      frame_number++;
+    end
+
+    $display("-- velocity disambiguation on with every record resolved, and K of 1");
+    begin
+      frame_t f;
+      f = make_frame(frame_number, 0, 0);
+      f.ddm = 0;
+      f.vel = 1;
+      f.vel_k_max = 1;
+      f.vel_no_map = 0;
+      for (int k = 0; k < 30; k++) begin
+        det_t d;
+        d = random_det(0, f.sub_bands);
+        d = set_vel(d, 1, 0, 0, k % 3 - 1);
+        f.dets.push_back(d);
+      end
+      f.total = f.dets.size() + f.drops;
+      run_frame(f);
+      frame_number++;
+    end
+
+    $display("-- velocity disambiguation on and off in random frames");
+    pct_vel = 50;
+    run_frames(10, 16, 20);
+
     $display("-- TDM and DDM frames mixed, with aborts, read errors and backpressure");
     pct_ddm = 50;
     pct_dmle = 50;
+    pct_vel = 40;
     pct_read_error = 20;
     run_frames(12, 16, 20);
     pct_read_error = 10;
+    pct_vel = 0;
 
     $display("-- reset with ring writes in flight, then a frame from the first cycle after it");
     latency_min = 20;
@@ -1343,13 +1502,23 @@ module tb_pcw;
       "coverage: elevation one target %0d, edges %0d, pairs %0d, skipped %0d, summaries with the flag %0d, with pairs %0d",
       cov_el_singles, cov_el_edges, cov_el_pairs, cov_el_skipped, cov_el_summaries,
       cov_el_pair_summaries);
+    $display(
+      "coverage: velocity resolved %0d, weak %0d, unresolved %0d, failed and kept %0d, index ends %0d and %0d",
+      cov_vel_resolved, cov_vel_weak, cov_vel_unresolved, cov_vel_failed_kept, cov_vel_full_min,
+      cov_vel_full_max);
+    $display(
+      "coverage: velocity summaries %0d, without a kept map %0d, aborted %0d, with resolved records %0d",
+      cov_vel_summaries, cov_vel_no_map, cov_vel_aborted, cov_vel_counted);
     if (cov_pairs == 0 || cov_edges == 0 || cov_read_errors == 0 || cov_capped == 0 ||
         cov_aborted == 0 || cov_failed == 0 || cov_drops == 0 || cov_format_records == 0 ||
         cov_format_from_records == 0 || cov_format_from_fstat == 0 || cov_ddm_records == 0 ||
         cov_weak == 0 || cov_negative_full == 0 || cov_negative_exp == 0 || cov_ddm_failed == 0 ||
         cov_ddm_summaries == 0 || cov_ddm_aborted == 0 || cov_tdm_summaries == 0 ||
         cov_el_singles == 0 || cov_el_edges == 0 || cov_el_pairs == 0 || cov_el_skipped == 0 ||
-        cov_el_summaries == 0 || cov_el_pair_summaries == 0) begin
+        cov_el_summaries == 0 || cov_el_pair_summaries == 0 || cov_vel_resolved == 0 ||
+        cov_vel_weak == 0 || cov_vel_unresolved == 0 || cov_vel_failed_kept == 0 ||
+        cov_vel_full_min == 0 || cov_vel_full_max == 0 || cov_vel_summaries == 0 ||
+        cov_vel_no_map == 0 || cov_vel_aborted == 0 || cov_vel_counted == 0) begin
       fail("a required case was not reached");
     end
     if (errors != 0) begin
