@@ -351,6 +351,56 @@
 #define MRS_DMLE_TAU2_VALUE_MASK      0xFFFFu
 #define MRS_DMLE_TAU2_FRAC_BITS       12u
 
+/* Velocity disambiguation of a frame. A commit with ENABLE 1 is refused in
+   DDM, with K 0, and with VEL_RHO_EVEN or VEL_RHO_ODD outside 0x2000 to
+   0x7FFF. None of these is checked with ENABLE 0. */
+#define MRS_VEL_CTRL_OFFSET           0x1C0u
+#define MRS_VEL_CTRL_RESET            0x0F00u
+#define MRS_VEL_CTRL_ENABLE_SHIFT     0u
+#define MRS_VEL_CTRL_ENABLE_MASK      0x1u
+#define MRS_VEL_CTRL_K_SHIFT          8u
+#define MRS_VEL_CTRL_K_MASK           0xFu
+#define MRS_VEL_K_MIN                 1u
+#define MRS_VEL_K_MAX                 15u
+
+/* Ratio of the chirp-loop periods of frames n - 1 and n, unsigned with 14
+   fraction bits, for even and odd frame numbers n */
+#define MRS_VEL_RHO_EVEN_OFFSET       0x1C4u
+#define MRS_VEL_RHO_ODD_OFFSET        0x1C8u
+#define MRS_VEL_RHO_RESET             0x4000u
+#define MRS_VEL_RHO_VALUE_SHIFT       0u
+#define MRS_VEL_RHO_VALUE_MASK        0xFFFFu
+#define MRS_VEL_RHO_FRAC_BITS         14u
+#define MRS_VEL_RHO_MIN               0x2000u
+#define MRS_VEL_RHO_MAX               0x7FFFu
+
+/* Range migration in range bins per unwrapped Doppler bin, signed with 16
+   fraction bits, for even and odd frame numbers */
+#define MRS_VEL_MU_EVEN_OFFSET        0x1CCu
+#define MRS_VEL_MU_ODD_OFFSET         0x1D0u
+#define MRS_VEL_MU_RESET              0x0000u
+#define MRS_VEL_MU_VALUE_SHIFT        0u
+#define MRS_VEL_MU_VALUE_MASK         0xFFFFu
+#define MRS_VEL_MU_BITS               16u
+#define MRS_VEL_MU_FRAC_BITS          16u
+
+/* Margins in NCI map-format steps. VEL_GAIN is signed. */
+#define MRS_VEL_CAND_OFFSET           0x1D4u
+#define MRS_VEL_CAND_RESET            0x1000u
+#define MRS_VEL_CAND_VALUE_SHIFT      0u
+#define MRS_VEL_CAND_VALUE_MASK       0xFFFFu
+
+#define MRS_VEL_GAIN_OFFSET           0x1D8u
+#define MRS_VEL_GAIN_RESET            0x0000u
+#define MRS_VEL_GAIN_VALUE_SHIFT      0u
+#define MRS_VEL_GAIN_VALUE_MASK       0xFFFFu
+#define MRS_VEL_GAIN_BITS             16u
+
+#define MRS_VEL_WEAK_OFFSET           0x1DCu
+#define MRS_VEL_WEAK_RESET            0x0100u
+#define MRS_VEL_WEAK_VALUE_SHIFT      0u
+#define MRS_VEL_WEAK_VALUE_MASK       0xFFFFu
+
 /* Table IDs for TBL_SEL.ID and their word counts */
 #define MRS_TBL_RANGE_WINDOW          0u
 #define MRS_TBL_DOPPLER_WINDOW        1u
@@ -426,7 +476,9 @@
 #define MRS_REC_NOISE_SHIFT           16u
 #define MRS_REC_NOISE_MASK            0xFFFFu
 
-/* DDM fields of a record, zero in TDM. DOPPLER_FULL and DDM_EXP are signed. */
+/* DDM fields of a record, zero in TDM. DOPPLER_FULL and DDM_EXP are signed.
+   DOPPLER_FULL also holds the unwrapped index d_s + 128 k of a frame with
+   velocity disambiguation on (-1984 to 1983). */
 #define MRS_REC_DOPPLER_FULL_WORD     5u
 #define MRS_REC_DOPPLER_FULL_SHIFT    0u
 #define MRS_REC_DOPPLER_FULL_MASK     0xFFFu
@@ -458,6 +510,15 @@
 #define MRS_REC_EL_INDEX2_SHIFT       24u
 #define MRS_REC_EL_INDEX2_MASK        0x3Fu
 
+/* Velocity disambiguation flags of a record, zero when the frame has it off.
+   A record whose snapshot read failed keeps them. */
+#define MRS_REC_VEL_RESOLVED_WORD     6u
+#define MRS_REC_VEL_RESOLVED_SHIFT    30u
+#define MRS_REC_VEL_RESOLVED_MASK     0x1u
+#define MRS_REC_VEL_WEAK_WORD         6u
+#define MRS_REC_VEL_WEAK_SHIFT        31u
+#define MRS_REC_VEL_WEAK_MASK         0x1u
+
 /* Record flags */
 #define MRS_REC_FLAG_EDGE             (1u << 0)
 #define MRS_REC_FLAG_READ_ERROR       (1u << 1)
@@ -486,7 +547,7 @@
 #define MRS_SUM_REQUESTS_MASK         0x1FFFu
 #define MRS_SUM_FLAGS_WORD            3u
 #define MRS_SUM_FLAGS_SHIFT           16u
-#define MRS_SUM_FLAGS_MASK            0x7FFu
+#define MRS_SUM_FLAGS_MASK            0x1FFFu
 #define MRS_SUM_RANGE_SAT_WORD        4u
 #define MRS_SUM_RANGE_SAT_SHIFT       0u
 #define MRS_SUM_RANGE_SAT_MASK        0xFFFFu
@@ -499,6 +560,9 @@
 #define MRS_SUM_EL_PAIRS_WORD         5u
 #define MRS_SUM_EL_PAIRS_SHIFT        16u
 #define MRS_SUM_EL_PAIRS_MASK         0x1FFFu
+#define MRS_SUM_VEL_RESOLVED_WORD     6u
+#define MRS_SUM_VEL_RESOLVED_SHIFT    0u
+#define MRS_SUM_VEL_RESOLVED_MASK     0x1FFFu
 
 /* Summary flags */
 #define MRS_SUM_FLAG_ABORTED          (1u << 0)
@@ -512,6 +576,8 @@
 #define MRS_SUM_FLAG_FORMAT_ERROR     (1u << 8)
 #define MRS_SUM_FLAG_DDM              (1u << 9)
 #define MRS_SUM_FLAG_DMLE             (1u << 10)
+#define MRS_SUM_FLAG_VEL              (1u << 11)
+#define MRS_SUM_FLAG_VEL_NO_MAP       (1u << 12)
 
 /* Entry field of a ring entry held as eight words */
 #define MRS_ENTRY_GET(words, name) \
