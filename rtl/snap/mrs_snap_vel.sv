@@ -157,24 +157,28 @@ module mrs_snap_vel
   );
 
   // Round off the 16 fraction bits of the rotation and clamp. The result is
-  // not registered here, because calibration registers it after one mux.
+  // not registered here, because calibration registers it behind its input mux.
   assign round_re = ROUND_W'(prod_re >>> ROT_FRAC) + ROUND_W'($signed({1'b0, prod_re[ROT_FRAC-1]}));
   assign round_im = ROUND_W'(prod_im >>> ROT_FRAC) + ROUND_W'($signed({1'b0, prod_im[ROT_FRAC-1]}));
 
-  assign out_sample.i = saturate(round_re);
-  assign out_sample.q = saturate(round_im);
+  always_comb begin
+    if (round_re > SAT_MAX) begin
+      out_sample.i = SAMPLE_W'(SAT_MAX);
+    end else if (round_re < SAT_MIN) begin
+      out_sample.i = SAMPLE_W'(SAT_MIN);
+    end else begin
+      out_sample.i = SAMPLE_W'(round_re);
+    end
+    if (round_im > SAT_MAX) begin
+      out_sample.q = SAMPLE_W'(SAT_MAX);
+    end else if (round_im < SAT_MIN) begin
+      out_sample.q = SAMPLE_W'(SAT_MIN);
+    end else begin
+      out_sample.q = SAMPLE_W'(round_im);
+    end
+  end
 
   assign out_valid = valid_q[LATENCY];
-  assign out_tag = tag_q[LATENCY-1];
-
-  function automatic logic signed [SAMPLE_W-1:0] saturate(input logic signed [ROUND_W-1:0] v);
-    if (v > SAT_MAX) begin
-      return SAMPLE_W'(SAT_MAX);
-    end else if (v < SAT_MIN) begin
-      return SAMPLE_W'(SAT_MIN);
-    end else begin
-      return SAMPLE_W'(v);
-    end
-  endfunction
+  assign out_tag   = tag_q[LATENCY-1];
 
 endmodule
