@@ -215,8 +215,9 @@ def phase_writes(rng, table_set, setting):
         # Bits 31:24 are not part of the word
         words = [rng.getrandbits(32) for _ in range(model.N_TX_MAX)]
     elif kind == "edge":
-        words = [0xFFFFFF, 0x800000, 1, 0x7FFFFF, 0x010000, 0x00FFFF, 0xFF000000, 0x020000,
-                 0x01FFFF, 0xFFFF80, 0x00007F, 0x555555]
+        # With k = 1, 0x004000 and 0x007F80 reach table indices 128 and 255
+        words = [0xFFFFFF, 0x800000, 1, 0x7FFFFF, 0x010000, 0x00FFFF, 0xFF000000, 0x004000,
+                 0x007F80, 0xFFFF80, 0x00007F, 0x555555]
     else:
         sys.exit(f"snap cases: unknown phase table kind {kind}")
     return [(model.PHASE_ID, table_set, t, w) for t, w in enumerate(words)]
@@ -243,8 +244,12 @@ def vel_fields(rng, frame, d):
 
 
 def vel_snapshot(tables, frame, fields, snapshot, read_error, seen):
-    """The snapshot after the velocity rotation, with the cases it reached noted."""
+    """The snapshot after the velocity rotation, with the cases it reached noted. A frame
+    that a reset cuts short notes nothing, because its later elements are never checked."""
     resolved, _, k = fields
+    if "reset_at" in frame:
+        seen = {"index": set(), "quad": set(), "k": set(), "slots": set(), "sets": set(),
+                "formats": set(), "clamped": 0, "skipped": 0}
     if frame.get("vel") and not frame.get("ddm") and resolved and k and read_error:
         seen["skipped"] += 1
     if not model.vel_applies(frame.get("vel"), frame.get("ddm"), resolved, k, read_error):
@@ -254,7 +259,7 @@ def vel_snapshot(tables, frame, fields, snapshot, read_error, seen):
     seen["k"].add(k)
     seen["sets"].add(table_set)
     seen["formats"].add(bool(frame.get("bfp")))
-    seen["clamped"] += len(clamped)
+    seen["clamped"] += sum(1 for v in tables.channel_map[table_set] if v in clamped)
     for v in tables.channel_map[table_set]:
         if v >= model.N_CH or snapshot[v] == 0:
             continue
@@ -688,7 +693,7 @@ def main():
     if vel_frames:
         print(f"snap cases: {vel_frames} frames with the rotation on, {len(vel_seen['index'])} "
               f"table indices, k in {sorted(vel_seen['k'])}, {vel_seen['clamped']} clamped "
-              f"channels, {vel_seen['skipped']} resolved detections left alone for a read error")
+              f"elements, {vel_seen['skipped']} resolved detections left alone for a read error")
 
 
 if __name__ == "__main__":
