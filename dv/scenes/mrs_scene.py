@@ -27,11 +27,16 @@ CFG_OFFSETS = {
     "dc_base1_lo": 0x158, "dc_base1_hi": 0x15C, "cube_format": 0x160,
     "mimo_mode": 0x164, "n_ddm": 0x168, "ddm_weak": 0x16C,
     "dmle_ctrl": 0x170, "dmle_tau1": 0x174, "dmle_tau_noise": 0x178, "dmle_tau2": 0x17C,
+    "vel_ctrl": 0x1C0, "vel_rho_even": 0x1C4, "vel_rho_odd": 0x1C8, "vel_mu_even": 0x1CC,
+    "vel_mu_odd": 0x1D0, "vel_cand": 0x1D4, "vel_gain": 0x1D8, "vel_weak": 0x1DC,
 }
 
 DDM_KEYS = ("mimo_mode", "n_ddm", "ddm_weak")
 DMLE_REGISTERS = ("dmle_ctrl", "dmle_tau1", "dmle_tau_noise", "dmle_tau2")
 DMLE_KEYS = ("dmle", "dmle_len") + DMLE_REGISTERS
+VEL_REGISTERS = ("vel_ctrl", "vel_rho_even", "vel_rho_odd", "vel_mu_even", "vel_mu_odd",
+                 "vel_cand", "vel_gain", "vel_weak")
+VEL_KEYS = ("vel", "vel_k") + VEL_REGISTERS
 
 # DML_TAU_NOISE of a DDM frame, 16 channels in the formula of the TDM value 342
 DDM_TAU_NOISE = 4104
@@ -46,6 +51,8 @@ CFG_DEFAULTS = {
     "dc_base1_lo": 0x16000000, "dc_base1_hi": 0, "cube_format": 0,
     "mimo_mode": 0, "n_ddm": 1, "ddm_weak": 0x0400,
     "dmle_ctrl": 0x0800, "dmle_tau1": 1311, "dmle_tau2": 16384,
+    "vel_rho_even": 0x4000, "vel_rho_odd": 0x4000, "vel_mu_even": 0, "vel_mu_odd": 0,
+    "vel_cand": 0x1000, "vel_gain": 0, "vel_weak": 0x0100,
 }
 
 
@@ -143,8 +150,10 @@ def is_ddm(spec):
     return bool(number(spec.get("mimo_mode", 0)) & 1)
 
 
-def phase_words(n_tx):
-    return [int(np.floor(2**24 * t / (n_tx * 128) + 0.5)) & 0xFFFFFF if t < n_tx else 0
+def phase_words(n_tx, slot_fraction=None):
+    """Table 2 for slots spaced slot_fraction loop periods apart, 1 / N_tx by default"""
+    fraction = 1.0 / n_tx if slot_fraction is None else float(slot_fraction)
+    return [int(np.floor(2**24 * t * fraction / 128 + 0.5)) & 0xFFFFFF if t < n_tx else 0
             for t in range(N_TX_MAX)]
 
 
@@ -153,7 +162,7 @@ def small_tables(array, spec):
     return {
         0: window_words(spec.get("range_window", "hann"), 256, number(spec.get("n_samp", 256))),
         1: window_words(spec.get("doppler_window", "hann"), 128, number(spec.get("n_loop", 128))),
-        2: phase_words(n_tx),
+        2: phase_words(n_tx, spec.get("slot_fraction")),
         3: array.channel_map(number(spec.get("n_ddm", 1)) if is_ddm(spec) else n_tx),
         4: array.calibration(),
     }
@@ -432,6 +441,9 @@ def config_words(spec):
             ((number(spec.get("dmle_len", 8)) & 0xF) << 8)
     if "dmle_tau_noise" not in spec:
         cfg["dmle_tau_noise"] = dmle_tau_noise(cfg)
+    if "vel_ctrl" not in spec:
+        cfg["vel_ctrl"] = (number(spec.get("vel", 0)) & 1) | \
+            ((number(spec.get("vel_k", 15)) & 0xF) << 8)
     return cfg
 
 
@@ -441,6 +453,111 @@ def dmle_tau_noise(cfg):
     length = min(max((cfg["dmle_ctrl"] >> 8) & 0xF, 2), 8)
     channels = 16 if is_ddm(cfg) else 16 * cfg["n_tx"]
     return mrs_dmle_tables.tau_noise(length, channels)
+
+
+# Velocity disambiguation
+
+def velocity_timing(case, configs, index=None):
+    """Interleaved frame timing of a case's velocity section, or None, with the
+    loop count of the given configuration or of the section's"""
+    spec = case.get("velocity")
+    if spec is None:
+        return None
+    import mrs_vel_scene
+    cfg = configs[number(spec.get("config", 0)) if index is None else index]
+    return mrs_vel_scene.Interleave(n_tx=cfg["n_tx"], ratio=float(spec.get("ratio", 0.9)),
+                                    migration=float(spec.get("migration", 0.004)),
+                                    slot_fraction=spec.get("slot_fraction"),
+                                    duty=float(spec.get("duty", 0.1)), n_loop=cfg["n_loop"])
+
+
+def velocity_targets(case, rng):
+    """Targets of the sequence, each with its range bin in frame 0 and its velocity
+    in Doppler bins of the even frames"""
+    import mrs_vel_scene
+    return [mrs_vel_scene.target(item["range"], item["velocity"], item.get("az", 127.5),
+                                 item.get("el", 0.0), item.get("amp", 0.05),
+                                 item.get("phase", float(rng.uniform(0, 2 * np.pi))))
+            for item in case["velocity"].get("targets", [])]
+
+
+def velocity_rule(cfg):
+    """Smallest alias distance a(n) among the n whose range offset b(n) is below 3 bins,
+    for each parity, from the register words of a configuration with the feature on"""
+    k_max = (cfg["vel_ctrl"] >> 8) & 0xF
+    worst = []
+    for name in ("even", "odd"):
+        rho = cfg["vel_rho_" + name] / 16384.0
+        mu = cfg["vel_mu_" + name] & 0xFFFF
+        mu = (mu - 65536 if mu & 0x8000 else mu) / 65536.0
+        smallest = 128.0
+        for n in range(1, 2 * k_max + 1):
+            shift = 128 * rho * n
+            alias = abs(shift - 128 * round(shift / 128))
+            if 128 * abs(mu) * n < 3:
+                smallest = min(smallest, alias)
+        worst.append(smallest)
+    return worst
+
+
+def velocity_cubes(array, configs, case, targets, rng):
+    """Range cubes of frames 0 and 1 of the sequence, in the 16-bit layout, each
+    with the geometry of its frame's configuration, and the filler cells of a
+    dense grid. Fillers sit exactly on one range bin and one Doppler bin, away
+    from the sequence targets."""
+    import mrs_vel_scene
+    spec = case["velocity_cubes"]
+    cubes = []
+    for frame in (0, 1):
+        index = number(case["frames"][frame].get("config", 0))
+        timing = velocity_timing(case, configs, index)
+        n_tx, n_range = configs[index]["n_tx"], configs[index]["n_range"]
+        rows = np.arange(n_range)
+        values = mrs_vel_scene.range_cube(array, timing, frame, targets, rows, rng,
+                                          float(spec.get("noise", 10)),
+                                          number(spec.get("n_samp", 256)))
+        fillers = spec.get("fillers")
+        if fillers and number(fillers.get("frame", 1)) == frame:
+            clear = float(fillers.get("clear", 3))
+            near = [mrs_vel_scene.truth(timing, frame, item) for item in targets]
+            loops = np.arange(timing.n_loop)
+            slot = np.arange(16 * n_tx) // 16
+            amp = float(fillers.get("amp", 300))
+            spread = float(fillers.get("amp_spread", 8))
+            count = 0
+            range_step = number(fillers.get("range_step", 2))
+            doppler_step = number(fillers.get("doppler_step", 2))
+            for r in range(0, n_range, range_step):
+                # Shift every other row by half a step, so that the rows can be adjacent
+                first = doppler_step // 2 if fillers.get("stagger") and (r // range_step) % 2 else 0
+                for d in range(first, 128, doppler_step):
+                    if any(abs(r - item["range"]) < clear and
+                           abs((d - item["doppler"] + 64) % 128 - 64) < clear for item in near):
+                        continue
+                    signed = d if d < 64 else d - 128
+                    resp = array.response((rng.uniform(24, 231) - 127.5) / 144.0, 0.0)[:16 * n_tx]
+                    tdm = np.exp(2j * np.pi * signed * slot / (128 * n_tx))
+                    doppler = np.exp(2j * np.pi * d * loops / 128)
+                    scale = amp * rng.uniform(1, spread) * np.exp(2j * np.pi * rng.uniform())
+                    values[r] += scale * np.outer(doppler, resp * tdm)
+                    count += 1
+            print("scene: %d filler cells in frame %d" % (count, frame))
+        words = mrs_vel_scene.pack_words(values)
+        cube = np.zeros((128, 12, 128, 16, 2), np.uint32)
+        for r in range(n_range):
+            cube[r // 2, :n_tx, :timing.n_loop, :, r % 2] = \
+                words[r].reshape(timing.n_loop, n_tx, 16).transpose(1, 0, 2)
+        cubes.append(cube)
+    return cubes
+
+
+def write_truth(handle, timing, index, number_, targets):
+    import mrs_vel_scene
+    handle.write("frame %d %d\n" % (index, number_))
+    for item in targets:
+        fact = mrs_vel_scene.truth(timing, number_, item)
+        handle.write("target %.3f %.3f %.3f %.5f\n" % (fact["range"], fact["doppler_full"],
+                                                       item["az"], item["amp"]))
 
 
 def generate(case, out_dir):
@@ -459,6 +576,26 @@ def generate(case, out_dir):
         merged.update(spec)
         configs.append(config_words(merged))
 
+    # Take the VEL registers from the sequence timing where a configuration gives none
+    timing = velocity_timing(case, configs)
+    if timing is not None:
+        for spec, cfg in zip(case["configs"], configs):
+            words = timing.registers(k_max=(cfg["vel_ctrl"] >> 8) & 0xF)
+            for key in VEL_REGISTERS[1:]:
+                if key not in spec:
+                    cfg[key] = words[key]
+        aliasing = case["velocity"].get("aliasing", False)
+        for index, cfg in enumerate(configs):
+            if not cfg["vel_ctrl"] & 1:
+                continue
+            worst = velocity_rule(cfg)
+            print("scene: configuration %d, K %d, rho 0x%04x and 0x%04x, mu 0x%04x and 0x%04x, "
+                  "smallest alias distance without a range offset %.2f and %.2f bins"
+                  % (index, (cfg["vel_ctrl"] >> 8) & 0xF, cfg["vel_rho_even"], cfg["vel_rho_odd"],
+                     cfg["vel_mu_even"], cfg["vel_mu_odd"], worst[0], worst[1]))
+            if min(worst) < 3 and not aliasing:
+                raise ValueError("configuration %d breaks the rule for rho, mu and K" % index)
+
     # Keep the column inside the channels that each frame carries
     if geometry is not None:
         for cfg in configs:
@@ -474,6 +611,8 @@ def generate(case, out_dir):
     modes = any(key in spec for spec in case["configs"] for key in DDM_KEYS)
     elevation = geometry is not None or \
         any(key in spec for spec in case["configs"] for key in DMLE_KEYS)
+    velocity = timing is not None or \
+        any(key in spec for spec in case["configs"] for key in VEL_KEYS)
     with open(os.path.join(out_dir, "config.txt"), "w") as handle:
         for index, cfg in enumerate(configs):
             handle.write("config %d\n" % index)
@@ -483,6 +622,8 @@ def generate(case, out_dir):
                 if key in DDM_KEYS and not modes:
                     continue
                 if key in DMLE_REGISTERS and not elevation:
+                    continue
+                if key in VEL_REGISTERS and not velocity:
                     continue
                 handle.write("%03x %08x\n" % (offset, cfg[key] & 0xFFFFFFFF))
     with open(os.path.join(out_dir, "tables.txt"), "w") as handle:
@@ -506,21 +647,41 @@ def generate(case, out_dir):
                 write_words(handle, 8, elevation_tables(geometry, length)[8])
 
     # Frames
+    targets = velocity_targets(case, rng) if timing is not None else []
+    truth = open(os.path.join(out_dir, "velocity.txt"), "w") if timing is not None else None
     with open(os.path.join(out_dir, "scene.txt"), "w") as handle:
         for index, frame in enumerate(case["frames"]):
             cfg = configs[frame.get("config", 0)]
+
+            # Give a frame of a velocity case the sequence targets at its number,
+            # unless it sets sequence to false
+            in_sequence = timing is not None and frame.get("sequence", True)
+            frame_number = number(frame.get("number", index))
+            if in_sequence:
+                write_truth(truth, timing, index, frame_number, targets)
             if frame.get("silent"):
                 words = np.zeros((cfg["n_loop"], cfg["n_tx"], N_RX, cfg["n_samp"]), np.uint32)
+            elif in_sequence:
+                import mrs_vel_scene
+                words = mrs_vel_scene.frame_words(array, cfg, timing, frame_number, targets, rng,
+                                                  float(frame.get("noise", 0)))
             else:
                 words = frame_samples(array, cfg, frame, rng, geometry)
             beats = frame_beats(cfg, words, frame.get("defect"))
             name = "frame%03d.bin" % index
             write_beats(os.path.join(out_dir, name), beats)
             handle.write("frame %d %d %s %d\n" % (index, frame.get("config", 0), name, len(beats)))
+    if truth is not None:
+        truth.close()
+        print("scene: %d sequence targets" % len(targets))
     if "range_cube" in case:
         cube, cells, pairs = range_cube(array, configs[0], case["range_cube"], rng)
         cube.tofile(os.path.join(out_dir, "range_cube.bin"))
         print("scene: range cube with %d target cells, %d of them pairs" % (cells, pairs))
+    if "velocity_cubes" in case:
+        for slot, cube in enumerate(velocity_cubes(array, configs, case, targets, rng)):
+            cube.tofile(os.path.join(out_dir, "range_cube%d.bin" % slot))
+        print("scene: range cubes of frames 0 and 1")
     print("scene: %s, %d frames" % (out_dir, len(case["frames"])))
 
 
