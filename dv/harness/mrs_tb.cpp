@@ -43,7 +43,7 @@ std::string describe_entry(const uint32_t *words) {
                   "record frame %u seq %u range %u doppler %u count %u flags 0x%02x az %u frac %d "
                   "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x "
                   "doppler_full %d rotation %u ddm_exp %d el_count %u el_edge %u el_index %u "
-                  "el_dml_frac %d el_index2 %u",
+                  "el_dml_frac %d el_index2 %u vel_resolved %u vel_weak %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 39, 32),
                   entry_field(words, 46, 40), entry_field(words, 49, 48), entry_field(words, 63, 56),
                   entry_field(words, 71, 64), int8_t(entry_field(words, 79, 72)),
@@ -53,16 +53,19 @@ std::string describe_entry(const uint32_t *words) {
                   signed_field(words, 171, 160), entry_field(words, 179, 176),
                   signed_field(words, 188, 184), entry_field(words, 193, 192),
                   entry_field(words, 194, 194), entry_field(words, 205, 200),
-                  signed_field(words, 215, 208), entry_field(words, 221, 216));
+                  signed_field(words, 215, 208), entry_field(words, 221, 216),
+                  entry_field(words, 222, 222), entry_field(words, 223, 223));
   } else if (kind == 2) {
     std::snprintf(text, sizeof text,
                   "summary frame %u seq %u records %u total %u drops %u failed %u requests %u "
-                  "flags 0x%03x range_sat %u doppler_sat %u read_errors %u el_pairs %u",
+                  "flags 0x%04x range_sat %u doppler_sat %u read_errors %u el_pairs %u "
+                  "vel_resolved %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 44, 32),
                   entry_field(words, 63, 48), entry_field(words, 79, 64), entry_field(words, 95, 80),
-                  entry_field(words, 108, 96), entry_field(words, 122, 112),
+                  entry_field(words, 108, 96), entry_field(words, 124, 112),
                   entry_field(words, 143, 128), entry_field(words, 159, 144),
-                  entry_field(words, 175, 160), entry_field(words, 188, 176));
+                  entry_field(words, 175, 160), entry_field(words, 188, 176),
+                  entry_field(words, 204, 192));
   } else {
     std::snprintf(text, sizeof text, "entry of kind %u: %08x %08x %08x %08x %08x %08x", kind,
                   words[0], words[1], words[2], words[3], words[4], words[5]);
@@ -71,6 +74,24 @@ std::string describe_entry(const uint32_t *words) {
 }
 
 }  // namespace
+
+// Velocity disambiguation fields
+
+VelocityFields record_velocity(const uint32_t *words) {
+  VelocityFields fields;
+  fields.doppler_full = signed_field(words, 171, 160);
+  const int32_t bin = static_cast<int32_t>(entry_field(words, 46, 40));
+  fields.folded = bin < 64 ? bin : bin - 128;
+  fields.k = (fields.doppler_full - fields.folded) / 128;
+  fields.resolved = entry_field(words, 222, 222) != 0;
+  fields.weak = entry_field(words, 223, 223) != 0;
+  return fields;
+}
+
+VelocitySummary summary_velocity(const uint32_t *words) {
+  return {entry_field(words, 123, 123) != 0, entry_field(words, 124, 124) != 0,
+          entry_field(words, 204, 192)};
+}
 
 // Scene files
 
@@ -117,6 +138,21 @@ bool Scene::load(const std::string &dir) {
     std::vector<uint32_t> words(count);
     for (uint32_t k = 0; k < count; k++) lengths >> std::hex >> words[k] >> std::dec;
     el_pair_tables[length] = words;
+  }
+
+  // Targets of an interleaved sequence, frame by frame
+  std::ifstream truth(dir + "/velocity.txt");
+  uint32_t truth_frame = 0;
+  while (truth >> word) {
+    if (word == "frame") {
+      uint32_t number;
+      truth >> truth_frame >> number;
+      velocity_number[truth_frame] = number;
+    } else {
+      VelocityTarget target{truth_frame, 0, 0, 0, 0};
+      truth >> target.range >> target.doppler >> target.az >> target.amp;
+      velocity.push_back(target);
+    }
   }
 
   std::ifstream scene(dir + "/scene.txt");
@@ -228,12 +264,13 @@ void Testbench::note_fields(const uint32_t *words, const uint32_t *expected) {
       {"el_frac", 111, 104}, {"beam_snr", 120, 112}, {"cfar_snr", 136, 128}, {"noise", 159, 144},
       {"doppler_full", 171, 160}, {"rotation", 179, 176}, {"ddm_exp", 188, 184},
       {"el_count", 193, 192}, {"el_edge", 194, 194}, {"el_index", 205, 200},
-      {"el_dml_frac", 215, 208}, {"el_index2", 221, 216}};
+      {"el_dml_frac", 215, 208}, {"el_index2", 221, 216}, {"vel_resolved", 222, 222},
+      {"vel_weak", 223, 223}};
   static const Field summary[] = {
       {"frame/seq", 28, 0},  {"records", 44, 32},  {"total", 63, 48},      {"drops", 79, 64},
-      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 122, 112},
+      {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 124, 112},
       {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160},
-      {"el_pairs", 188, 176}};
+      {"el_pairs", 188, 176}, {"vel_resolved", 204, 192}};
   const bool is_record = (expected[0] >> 30) == 1;
   const Field *fields = is_record ? record : summary;
   const size_t count = is_record ? sizeof record / sizeof record[0] : sizeof summary / sizeof summary[0];

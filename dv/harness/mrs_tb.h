@@ -27,6 +27,13 @@ struct Beat {
   uint8_t last;
 };
 
+// Target of an interleaved sequence in one frame: range bin and unwrapped Doppler
+// index of that frame, steering index and amplitude
+struct VelocityTarget {
+  uint32_t frame;
+  double range, doppler, az, amp;
+};
+
 // Scene files written by the scene generator
 struct Scene {
   std::vector<std::vector<std::pair<uint32_t, uint32_t>>> configs;
@@ -38,8 +45,32 @@ struct Scene {
     std::vector<Beat> beats;
   };
   std::vector<Frame> frames;
+  std::vector<VelocityTarget> velocity;          // targets by scene frame
+  std::map<uint32_t, uint32_t> velocity_number;  // number of each sequence frame in its timeline
   bool load(const std::string &dir);
 };
+
+// Velocity disambiguation fields of a ring entry
+struct VelocityFields {
+  int32_t doppler_full;  // record bits 171:160
+  int32_t folded;        // signed folded bin d_s
+  int32_t k;             // (doppler_full - d_s) / 128
+  bool resolved, weak;   // record bits 222 and 223
+};
+
+struct VelocitySummary {
+  bool on, no_map;   // summary flags 11 and 12
+  uint32_t resolved; // bits 204:192
+};
+
+VelocityFields record_velocity(const uint32_t *words);
+VelocitySummary summary_velocity(const uint32_t *words);
+
+// VEL_CTRL value, and the address of one word of the velocity registers
+inline uint32_t vel_ctrl(bool enable, uint32_t k_max) {
+  return (enable ? 1u : 0u) | ((k_max & 0xF) << 8);
+}
+inline uint32_t vel_register(uint32_t word) { return MRS_REG_VEL_BASE + 4 * word; }
 
 // Sparse byte memory
 class Memory {
