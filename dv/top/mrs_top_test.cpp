@@ -3,6 +3,7 @@
 #include <algorithm>
 #include <array>
 #include <cinttypes>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <cstring>
@@ -17,6 +18,11 @@ using mrs_tb::Beat;
 using mrs_tb::Scene;
 using mrs_tb::Settings;
 using mrs_tb::Testbench;
+using mrs_tb::VelocityFields;
+using mrs_tb::VelocitySummary;
+using mrs_tb::VelocityTarget;
+using mrs_tb::record_velocity;
+using mrs_tb::summary_velocity;
 
 namespace {
 
@@ -1760,6 +1766,867 @@ void test_preloaded(Testbench &tb, const Scene &scene, const std::string &dir, P
   check(tb, interrupt - last_sample <= 5000000, "frame latency within 5,000,000 cycles");
 }
 
+
+// Velocity disambiguation
+
+std::string scene_dir;
+
+bool frame_vel(Testbench &tb, uint32_t frame) {
+  uint32_t vel[MRS_VEL_WORDS] = {};
+  return mrs_model_frame_vel_config(tb.model(), frame, vel) && (vel[MRS_VEL_CTRL] & 1);
+}
+
+// Register value of a scene configuration, or its reset value when the scene leaves it
+uint32_t scene_register(const Scene &scene, uint32_t config, uint32_t addr, uint32_t reset) {
+  for (const auto &entry : scene.configs.at(config))
+    if (entry.first == addr) return entry.second;
+  return reset;
+}
+
+bool scene_vel(const Scene &scene, uint32_t config) {
+  return scene_register(scene, config, MRS_REG_VEL_CTRL, 0x0F00) & 1;
+}
+
+// Summary and records of one frame, from the entries the consumer took
+struct VelocityFrame {
+  bool summary = false;
+  std::array<uint32_t, 8> summary_words{};
+  std::vector<std::array<uint32_t, 8>> records;
+};
+
+VelocityFrame velocity_frame(const Testbench &tb, uint32_t frame) {
+  VelocityFrame result;
+  for (const auto &entry : tb.entries()) {
+    if ((entry.words[0] & 0xFFFF) != frame) continue;
+    if ((entry.words[0] >> 30) == 1) result.records.push_back(entry.words);
+    if ((entry.words[0] >> 30) == 2) {
+      result.summary = true;
+      result.summary_words = entry.words;
+    }
+  }
+  return result;
+}
+
+// What a frame with the feature on should show
+struct VelocityExpect {
+  bool on = false;
+  bool usable = false;   // the frame before it left a kept map
+  bool aborted = false;
+  uint32_t k_max = 15;
+};
+
+// What the records showed, and how the targets of the scene came out
+struct VelocityTally {
+  uint32_t records = 0, resolved = 0, weak = 0, rotated = 0;
+  uint32_t targets = 0, missing = 0, right = 0, wrong = 0, weak_targets = 0, unresolved = 0;
+  uint32_t az_right = 0, no_candidate = 0;
+  int32_t k_low = 99, k_high = -99;
+
+  void add(const VelocityTally &other) {
+    records += other.records;
+    resolved += other.resolved;
+    weak += other.weak;
+    rotated += other.rotated;
+    targets += other.targets;
+    missing += other.missing;
+    right += other.right;
+    wrong += other.wrong;
+    weak_targets += other.weak_targets;
+    unresolved += other.unresolved;
+    az_right += other.az_right;
+    no_candidate += other.no_candidate;
+    k_low = std::min(k_low, other.k_low);
+    k_high = std::max(k_high, other.k_high);
+  }
+};
+
+void report_velocity(const VelocityTally &tally) {
+  std::printf("velocity records: %u, %u resolved (k %d to %d), %u rotated, %u weak, %u without a "
+              "candidate; scene targets: %u, %u resolved with the right k, %u with a wrong k, "
+              "%u weak, %u unresolved, %u without a record, %u with the right azimuth\n",
+              tally.records, tally.resolved, tally.resolved ? tally.k_low : 0,
+              tally.resolved ? tally.k_high : 0, tally.rotated, tally.weak, tally.no_candidate,
+              tally.targets, tally.right, tally.wrong, tally.weak_targets, tally.unresolved,
+              tally.missing, tally.az_right);
+}
+
+// Outcome of one scene target in one frame
+struct TargetOutcome {
+  VelocityTarget target;
+  bool found = false;
+  int32_t k_true = 0;
+  VelocityFields fields{};
+  uint32_t range = 0, doppler = 0, count = 0, az = 0, az2 = 0;
+};
+
+// Match each scene target inside the range span to the strongest record within
+// 2.5 range bins and 2.5 Doppler bins (with the wrap) of it
+std::vector<TargetOutcome> match_targets(const Scene &scene, uint32_t scene_frame,
+                                         const VelocityFrame &entries, uint32_t n_range) {
+  std::vector<TargetOutcome> outcomes;
+  for (const VelocityTarget &target : scene.velocity) {
+    if (target.frame != scene_frame) continue;
+    if (target.range < 0.5 || target.range > n_range - 1.5) continue;
+    TargetOutcome outcome;
+    outcome.target = target;
+    uint32_t best_snr = 0;
+    for (const auto &words : entries.records) {
+      const VelocityFields fields = record_velocity(words.data());
+      const double range_gap = std::abs(double(record_range(words)) - target.range);
+      const double bin_gap =
+          std::abs(std::remainder(double(fields.folded) - target.doppler, 128.0));
+      const uint32_t snr = words[4] & 0x1FF;
+      if (range_gap > 2.5 || bin_gap > 2.5 || (outcome.found && snr <= best_snr)) continue;
+      outcome.found = true;
+      best_snr = snr;
+      outcome.fields = fields;
+      outcome.k_true = static_cast<int32_t>(std::lround((target.doppler - fields.folded) / 128.0));
+      outcome.range = record_range(words);
+      outcome.doppler = record_doppler(words);
+      outcome.count = (words[1] >> 16) & 3;
+      outcome.az = words[2] & 0xFF;
+      outcome.az2 = (words[2] >> 16) & 0xFF;
+    }
+    outcomes.push_back(outcome);
+  }
+  return outcomes;
+}
+
+bool azimuth_right(const TargetOutcome &outcome) {
+  const long az = std::lround(outcome.target.az);
+  return std::labs(long(outcome.az) - az) <= 2 ||
+         (outcome.count == 2 && std::labs(long(outcome.az2) - az) <= 2);
+}
+
+// Check the velocity fields of one frame against the rules of the feature,
+// without the model, and the resolved wrap counts against the scene. A frame
+// with the feature off has them all zero. In a frame with it on, flag 11 is
+// set, flag 12 tells whether the kept map was usable, vel_resolved counts the
+// resolved records, an unresolved record has k = 0, and no record is both
+// resolved and weak. Without a usable map no record is resolved or weak.
+VelocityTally check_velocity_fields(Testbench &tb, const Scene &scene, uint32_t frame,
+                                    const VelocityExpect &expect, int32_t scene_frame = -1,
+                                    uint32_t n_range = 0) {
+  VelocityTally tally;
+  const VelocityFrame entries = velocity_frame(tb, frame);
+  const std::string name = "frame " + std::to_string(frame);
+  if (!entries.summary) {
+    tb.fail(name + ": no summary");
+    return tally;
+  }
+  const VelocitySummary summary = summary_velocity(entries.summary_words.data());
+  const bool ddm = frame_ddm(tb, frame);
+  uint32_t broken = 0;
+  for (const auto &words : entries.records) {
+    const VelocityFields fields = record_velocity(words.data());
+    if (!expect.on) {
+      broken += fields.resolved || fields.weak || (!ddm && fields.doppler_full != 0);
+      continue;
+    }
+    tally.records++;
+    tally.resolved += fields.resolved;
+    tally.weak += fields.weak;
+    if (fields.resolved && fields.k != 0) tally.rotated++;
+    if (expect.usable && !fields.resolved && !fields.weak) tally.no_candidate++;
+    if (fields.resolved) {
+      tally.k_low = std::min(tally.k_low, fields.k);
+      tally.k_high = std::max(tally.k_high, fields.k);
+    }
+    const bool in_range = fields.doppler_full >= -1984 && fields.doppler_full <= 1983 &&
+                          (fields.doppler_full - fields.folded) % 128 == 0 &&
+                          std::abs(fields.k) <= int32_t(expect.k_max);
+    broken += (fields.resolved && fields.weak) || !in_range ||
+              (!fields.resolved && fields.doppler_full != fields.folded) ||
+              (!expect.usable && (fields.resolved || fields.weak));
+  }
+  check(tb, broken == 0,
+        name + ": velocity fields of " + std::to_string(entries.records.size()) +
+            " records follow the rules (" + std::to_string(broken) + " do not)");
+  const bool no_map = expect.on && !expect.usable;
+  check(tb, summary.on == expect.on && summary.no_map == no_map &&
+                summary.resolved == (expect.on ? tally.resolved : 0),
+        name + (expect.on ? ", feature on" : ", feature off") + ": summary flag 11 " +
+            std::to_string(summary.on) + ", flag 12 " + std::to_string(summary.no_map) +
+            " (expected " + std::to_string(no_map) + "), vel_resolved " +
+            std::to_string(summary.resolved) + " of " + std::to_string(tally.resolved) +
+            " records");
+  if (expect.aborted)
+    check(tb, (entries.summary_words[3] >> 16) & 1 && entries.records.empty(),
+          name + ": aborted, summary flag 0 and no records");
+
+  // Check the wrap counts against the scene
+  if (!expect.on || !expect.usable || scene_frame < 0) return tally;
+  for (const TargetOutcome &outcome :
+       match_targets(scene, static_cast<uint32_t>(scene_frame), entries, n_range)) {
+    tally.targets++;
+    if (!outcome.found) {
+      tally.missing++;
+      std::printf("  %s: no record of the target at range %.1f, D %.1f\n", name.c_str(),
+                  outcome.target.range, outcome.target.doppler);
+      continue;
+    }
+    if (outcome.fields.resolved && outcome.fields.k == outcome.k_true) {
+      tally.right++;
+      tally.az_right += azimuth_right(outcome);
+    } else if (outcome.fields.resolved) {
+      tally.wrong++;
+      std::printf("  %s: range %u, bin %u resolved with k %d, the scene has k %d (D %.1f)\n",
+                  name.c_str(), outcome.range, outcome.doppler, outcome.fields.k,
+                  outcome.k_true, outcome.target.doppler);
+    } else if (outcome.fields.weak) {
+      tally.weak_targets++;
+      std::printf("  %s: range %u, bin %u weak, the scene has k %d\n", name.c_str(),
+                  outcome.range, outcome.doppler, outcome.k_true);
+    } else {
+      tally.unresolved++;
+      std::printf("  %s: range %u, bin %u unresolved, the scene has k %d\n", name.c_str(),
+                  outcome.range, outcome.doppler, outcome.k_true);
+    }
+  }
+  return tally;
+}
+
+// Expectation of each frame of a run in which frame k takes scene frame k. A
+// frame uses the kept map when the frame before it had the feature on and was
+// not aborted.
+std::vector<VelocityExpect> velocity_expectations(Testbench &tb, const Scene &scene,
+                                                  uint32_t frames) {
+  std::vector<VelocityExpect> expect(frames);
+  for (uint32_t k = 0; k < frames; k++) {
+    const uint32_t config = scene.frames[k].config;
+    expect[k].on = scene_vel(scene, config);
+    expect[k].k_max = (scene_register(scene, config, MRS_REG_VEL_CTRL, 0x0F00) >> 8) & 0xF;
+    expect[k].aborted = velocity_frame(tb, k).summary &&
+                        ((velocity_frame(tb, k).summary_words[3] >> 16) & 1);
+    expect[k].usable =
+        expect[k].on && k > 0 && expect[k - 1].on && !expect[k - 1].aborted && !expect[k].aborted;
+  }
+  return expect;
+}
+
+// Frames of a run, each checked against its expectation and its scene frame
+VelocityTally check_velocity_run(Testbench &tb, const Scene &scene, uint32_t frames,
+                                 const std::vector<VelocityExpect> &expect) {
+  VelocityTally total;
+  for (uint32_t k = 0; k < frames; k++) {
+    const uint32_t config = scene.frames[k].config;
+    const uint32_t n_range = scene_register(scene, config, MRS_REG_CFG_BASE + 4 * MRS_CFG_N_RANGE, 256);
+    check(tb, frame_vel(tb, k) == expect[k].on,
+          "frame " + std::to_string(k) + " admitted with the feature " +
+              (expect[k].on ? "on" : "off") + " as its configuration says");
+    const VelocityTally tally =
+        check_velocity_fields(tb, scene, k, expect[k], static_cast<int32_t>(k), n_range);
+    if (expect[k].on)
+      std::printf("  frame %u: %u records, %u resolved, %u weak%s\n", k, tally.records,
+                  tally.resolved, tally.weak, expect[k].usable ? "" : ", no usable kept map");
+    total.add(tally);
+  }
+  return total;
+}
+
+// Share of the scene's targets resolved with the right k, which must be most
+// of them, with none resolved wrongly and the azimuth of the rotated snapshots right
+void check_resolution(Testbench &tb, const VelocityTally &total, double share) {
+  const double right = total.targets ? double(total.right) / total.targets : 0.0;
+  char text[200];
+  std::snprintf(text, sizeof text,
+                "%u of %u scene targets resolved with the right k (%.0f%%, at least %.0f%%), "
+                "none with a wrong one (%u)",
+                total.right, total.targets, 100 * right, 100 * share, total.wrong);
+  check(tb, total.targets > 0 && right >= share && total.wrong == 0, text);
+  std::snprintf(text, sizeof text,
+                "%u of %u targets resolved with the right k have the azimuth of the scene "
+                "within two steering indices",
+                total.az_right, total.right);
+  check(tb, total.right > 0 && total.az_right * 10 >= total.right * 9, text);
+}
+
+// Preload a range cube of the scene into a buffer and hold it against the
+// acquisition's writes, in the BFP layout when the configuration asks for it
+bool preload_cube(Testbench &tb, const std::string &name, uint64_t base, const uint32_t *cfg) {
+  std::FILE *file = std::fopen((scene_dir + "/" + name).c_str(), "rb");
+  if (!file) {
+    tb.fail("no " + name + " in the scene");
+    return false;
+  }
+  std::vector<uint8_t> cube(MRS_CUBE_BYTES);
+  size_t got = std::fread(cube.data(), 1, cube.size(), file);
+  std::fclose(file);
+  if (cfg[MRS_CFG_CUBE_FORMAT] & 1) {
+    cube = bfp_range_cube(cube, cfg);
+    got = cube.size();
+  }
+  tb.memory().write(base, cube.data(), got);
+  mrs_model_mem_write(tb.model(), base, cube.data(), got);
+  tb.add_region(base, base + MRS_CUBE_BYTES, 4);
+  std::printf("preloaded %s, %zu bytes at 0x%" PRIx64 "\n", name.c_str(), got, base);
+  return true;
+}
+
+// Both range cubes of a preloaded scene, frame 0 in RC[0] and frame 1 in RC[1],
+// each in the format and geometry of its frame
+bool preload_cubes(Testbench &tb, const Scene &scene) {
+  for (uint32_t slot = 0; slot < 2; slot++) {
+    const auto image = scene_config(scene, scene.frames.at(slot).config);
+    uint32_t cfg[MRS_CFG_WORDS] = {};
+    std::copy(image.begin(), image.end(), cfg);
+    const int lo = slot ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO;
+    if (!preload_cube(tb, "range_cube" + std::to_string(slot) + ".bin", cfg_base(image, lo), cfg))
+      return false;
+  }
+  return true;
+}
+
+// Interleaved frames on one configuration per format, committed as the scene
+// lists them. Most targets are resolved with the k of the scene, and the
+// rotated snapshots give the azimuth of the scene and equal the model.
+void test_vel_frames(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  ModeOverlap overlap;
+  run_back_to_back(tb, scene, overlap);
+
+  std::string formats;
+  bool as_scene = true;
+  for (uint32_t k = 0; k < frames; k++) {
+    const bool bfp = scene_config(scene, scene.frames[k].config)[MRS_CFG_CUBE_FORMAT] & 1;
+    as_scene = as_scene && frame_bfp(tb, k) == bfp;
+    formats += std::string(k ? ", " : "") + (frame_bfp(tb, k) ? "BFP" : "16-bit");
+  }
+  check(tb, as_scene, "frame formats " + formats);
+  const auto expect = velocity_expectations(tb, scene, frames);
+  const VelocityTally total = check_velocity_run(tb, scene, frames, expect);
+  ring_totals(tb);
+  report_velocity(total);
+  check_resolution(tb, total, 0.8);
+  check(tb, total.k_low < 0 && total.k_high > 0,
+        "targets wrapped in both directions (k " + std::to_string(total.k_low) + " to " +
+            std::to_string(total.k_high) + ")");
+  check(tb, total.rotated > 0,
+        std::to_string(total.rotated) + " rotated records matched the model bit for bit");
+  quiet_checks(tb);
+}
+
+// An aborted frame inside the sequence. The frame after it finds no usable
+// kept map, and the one after that uses the map of the frame after the abort.
+void test_vel_abort(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 10);
+  for (uint32_t k = 0; k < scene.frames.size(); k++) stream_frame(tb, scene, k);
+  tb.run_until([&] { return tb.stream_idle(); }, 40000000, "stream sent");
+  const uint32_t frames = mrs_model_frame_count(tb.model());
+  check(tb, frames == scene.frames.size(),
+        std::to_string(frames) + " frames admitted, one for each frame of the scene");
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+
+  const auto expect = velocity_expectations(tb, scene, frames);
+  uint32_t aborted = frames;
+  for (uint32_t k = 0; k < frames; k++)
+    if (expect[k].aborted) aborted = std::min(aborted, k);
+  check(tb, aborted > 0 && aborted + 2 < frames,
+        "frame " + std::to_string(aborted) + " aborted inside the sequence");
+  const VelocityTally total = check_velocity_run(tb, scene, frames, expect);
+  if (aborted + 2 < frames) {
+    check(tb, !expect[aborted + 1].usable && expect[aborted + 2].usable,
+          "frame " + std::to_string(aborted + 1) + " expected without a kept map, frame " +
+              std::to_string(aborted + 2) + " with the map of frame " + std::to_string(aborted + 1));
+    const VelocityFrame after = velocity_frame(tb, aborted + 2);
+    const VelocitySummary summary = summary_velocity(after.summary_words.data());
+    check(tb, summary.resolved > 0,
+          "frame " + std::to_string(aborted + 2) + " resolved " + std::to_string(summary.resolved) +
+              " records");
+  }
+  check(tb, mrs_model_register(tb.model(), MRS_REG_CNT_ABORTS) == 1, "the model saw one abort");
+  ring_totals(tb);
+  report_velocity(total);
+  check_resolution(tb, total, 0.8);
+  quiet_checks(tb);
+}
+
+// Detection stage of a frame with the feature in one setting while the next
+// frame, in the other setting, acquires. Index [detection frame has the feature on].
+struct DetectionOverlap {
+  bool seen[2] = {};
+
+  void poll(Testbench &tb) {
+    const uint32_t before = tb.apb_read(MRS_REG_FRAME_NEXT);
+    const uint32_t status = tb.apb_read(MRS_REG_STATUS);
+    const uint32_t after = tb.apb_read(MRS_REG_FRAME_NEXT);
+    if (before != after || before < 2 || !(status & (1u << 4))) return;
+
+    // The newest frame still acquires, so the detection stage is the older frame's
+    const uint32_t newest = before - 1, older = newest - 1;
+    if (((status >> (16 + 2 * (newest & 1))) & 3) != 1) return;
+    if (mrs_model_frame_count(tb.model()) <= newest) return;
+    const bool on = frame_vel(tb, older);
+    if (on == frame_vel(tb, newest) || seen[on]) return;
+    seen[on] = true;
+    std::printf("  frame %u (feature %s) acquires while frame %u (feature %s) is in its "
+                "detection stage\n", newest, on ? "off" : "on", older, on ? "on" : "off");
+  }
+};
+
+// The feature off, then on, a DDM frame between frames with it on, and off
+// again, committed frame by frame while the frame before runs
+void test_vel_switch(Testbench &tb, const Scene &scene) {
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  const uint32_t count = frames;
+  bring_up(tb, scene, 12);
+  for (uint32_t k = 0; k < count; k++) stream_frame(tb, scene, k);
+  ModeOverlap angle;
+  angle.mode = frame_vel;
+  angle.names[0] = "feature off";
+  angle.names[1] = "feature on";
+  DetectionOverlap detection;
+  uint32_t committed = scene.frames[0].config, next = 1;
+  uint64_t next_poll = 0;
+  tb.run_until(
+      [&] {
+        if (next < count && mrs_model_frame_count(tb.model()) > next) {
+          tb.fail("frame " + std::to_string(next) + " started before its configuration was committed");
+          next++;
+        } else if (next < count && mrs_model_frame_count(tb.model()) == next &&
+                   tb.apb_read(MRS_REG_FRAME_NEXT) >= next && !(tb.apb_read(MRS_REG_STATUS) & 2)) {
+          const uint32_t index = scene.frames[next].config;
+          if (index != committed) {
+            std::printf("configuration %u committed for frame %u\n", index, next);
+            tb.write_config(scene.configs.at(index));
+            tb.commit(0);
+            committed = index;
+          }
+          next++;
+        }
+        if (tb.now() >= next_poll) {
+          next_poll = tb.now() + 64;
+          angle.poll(tb);
+          detection.poll(tb);
+        }
+        return tb.frames_done() >= count;
+      },
+      40000000, "back-to-back frames");
+  drain_ring(tb);
+
+  std::string settings;
+  for (uint32_t k = 0; k < frames; k++)
+    settings += std::string(k ? ", " : "") +
+                (frame_ddm(tb, k) ? "DDM" : frame_vel(tb, k) ? "on" : "off");
+  std::printf("frame settings: %s\n", settings.c_str());
+  const auto expect = velocity_expectations(tb, scene, frames);
+  DdmTally ddm;
+  for (uint32_t k = 0; k < frames; k++) {
+    const bool scene_ddm = scene_config(scene, scene.frames[k].config)[MRS_CFG_MIMO_MODE] & 1;
+    check(tb, frame_ddm(tb, k) == scene_ddm,
+          "frame " + std::to_string(k) + (scene_ddm ? " in DDM" : " in TDM"));
+
+    // Check the DDM fields of frames with the feature off only, because a TDM record
+    // with it on carries its unwrapped index in doppler_full
+    if (!expect[k].on) ddm.add(check_mode_fields(tb, k));
+    if (k > 0 && scene_ddm && k + 1 < frames && expect[k + 1].on)
+      check(tb, !expect[k + 1].usable,
+            "frame " + std::to_string(k + 1) + " after the DDM frame expected without a kept map");
+  }
+  const VelocityTally total = check_velocity_run(tb, scene, frames, expect);
+  check(tb, detection.seen[1],
+        "a detection stage with the feature on overlapped the acquisition of a frame with it off");
+  check(tb, detection.seen[0],
+        "a detection stage with the feature off overlapped the acquisition of a frame with it on");
+  ring_totals(tb);
+  report_tally(ddm);
+  report_velocity(total);
+  check(tb, ddm.records > 0, "DDM records were produced");
+  check_resolution(tb, total, 0.8);
+  quiet_checks(tb);
+}
+
+// VEL registers: reset values, fields, byte strobes and neighbouring addresses
+void vel_register_checks(Testbench &tb) {
+  std::printf("VEL registers\n");
+  const uint32_t reset[MRS_VEL_WORDS] = {0x0F00, 0x4000, 0x4000, 0, 0, 0x1000, 0, 0x0100};
+  std::vector<uint32_t> addrs;
+  for (uint32_t w = 0; w < MRS_VEL_WORDS; w++) addrs.push_back(mrs_tb::vel_register(w));
+  tb.check_registers_against_model(addrs);
+  bool at_reset = true;
+  for (uint32_t w = 0; w < MRS_VEL_WORDS; w++)
+    at_reset = at_reset && tb.apb_read(mrs_tb::vel_register(w), 0) == reset[w];
+  check(tb, at_reset, "VEL_CTRL to VEL_WEAK reset to 0x0F00, 0x4000, 0x4000, 0, 0, 0x1000, 0 and 0x0100");
+
+  // Write every bit, then one byte at a time
+  for (uint32_t addr : addrs) tb.apb_write(addr, 0xFFFFFFFF, 0);
+  tb.check_registers_against_model(addrs);
+  bool fields = tb.apb_read(MRS_REG_VEL_CTRL, 0) == 0x0F01;
+  for (uint32_t w = 1; w < MRS_VEL_WORDS; w++)
+    fields = fields && tb.apb_read(mrs_tb::vel_register(w), 0) == 0xFFFF;
+  check(tb, fields, "VEL_CTRL keeps bits 0 and 11:8, the other registers bits 15:0");
+  tb.apb_write(MRS_REG_VEL_RHO_EVEN, 0x12345678, 0, 0x1);
+  tb.apb_write(MRS_REG_VEL_MU_ODD, 0x12345678, 0, 0x2);
+  tb.apb_write(MRS_REG_VEL_GAIN, 0x12345678, 0, 0xC);
+  tb.apb_write(MRS_REG_VEL_CTRL, 0x00000300, 0, 0x2);
+  tb.check_registers_against_model(addrs);
+  check(tb, tb.apb_read(MRS_REG_VEL_RHO_EVEN, 0) == 0xFF78 &&
+                tb.apb_read(MRS_REG_VEL_MU_ODD, 0) == 0x56FF &&
+                tb.apb_read(MRS_REG_VEL_GAIN, 0) == 0xFFFF &&
+                tb.apb_read(MRS_REG_VEL_CTRL, 0) == 0x0301,
+        "byte strobes: one byte of VEL_RHO_EVEN, VEL_MU_ODD and VEL_CTRL, none of VEL_GAIN's field");
+
+  // Check that the gap before the block and the word after it are unmapped
+  for (uint32_t addr : {0x1BCu, 0x1E0u}) {
+    tb.apb_read(addr, 1);
+    tb.apb_write(addr, 0xFFFFFFFF, 1);
+  }
+  for (uint32_t w = 0; w < MRS_VEL_WORDS; w++) tb.apb_write(mrs_tb::vel_register(w), reset[w], 0);
+}
+
+// Commit the pending set and check whether it armed, against the model
+void velocity_commit(Testbench &tb, bool accepted, const std::string &what) {
+  tb.commit(accepted ? 0 : 1);
+  const bool armed = tb.apb_read(MRS_REG_STATUS, 0) & 2;
+  check(tb, armed == accepted && bool(mrs_model_armed(tb.model())) == accepted,
+        what + (accepted ? " accepted, the set armed" : " refused, nothing armed"));
+}
+
+// Refused and accepted commits of the VEL limits, each accepted one followed by
+// a frame that takes it, and writes refused while the set is armed
+void test_vel_commit(Testbench &tb, const Scene &scene) {
+  vel_register_checks(tb);
+  bring_up(tb, scene, 10, 0, false);
+  const uint32_t mode = MRS_REG_CFG_BASE + 4 * MRS_CFG_MIMO_MODE;
+  const uint32_t n_ddm = MRS_REG_CFG_BASE + 4 * MRS_CFG_N_DDM;
+
+  // Set up the pending set of a configuration, then change the VEL fields
+  auto pending = [&](uint32_t ctrl, uint32_t rho_even, uint32_t rho_odd) {
+    tb.write_config(scene.configs.at(0));
+    tb.apb_write(MRS_REG_VEL_CTRL, ctrl, 0);
+    tb.apb_write(MRS_REG_VEL_RHO_EVEN, rho_even, 0);
+    tb.apb_write(MRS_REG_VEL_RHO_ODD, rho_odd, 0);
+  };
+
+  std::printf("commits refused with the feature on\n");
+  pending(mrs_tb::vel_ctrl(true, 15), 0x399A, 0x471C);
+  tb.apb_write(mode, 1, 0);
+  tb.apb_write(n_ddm, 1, 0);
+  velocity_commit(tb, false, "commit with ENABLE and MIMO_MODE.DDM (M 2, N_ddm 1)");
+  tb.apb_write(mode, 0, 0);
+  velocity_commit(tb, true, "the same commit in TDM");
+  check(tb, tb.apb_read(MRS_REG_VEL_CTRL, 0) == 0x0F01, "VEL_CTRL reads back while armed");
+  tb.apb_write(MRS_REG_VEL_CTRL, 0x0100, 1);
+  tb.apb_write(MRS_REG_VEL_WEAK, 0, 1);
+  tb.check_registers_against_model({MRS_REG_VEL_CTRL, MRS_REG_VEL_WEAK});
+  check(tb, tb.apb_read(MRS_REG_VEL_CTRL, 0) == 0x0F01 && tb.apb_read(MRS_REG_VEL_WEAK, 0) == 0x100,
+        "VEL writes refused while armed");
+  stream_frame(tb, scene, 0);
+  tb.run_until([&] { return mrs_model_frame_count(tb.model()) >= 1 && !(tb.apb_read(MRS_REG_STATUS) & 2); },
+               5000000, "frame 0 admitted");
+
+  struct Limit {
+    uint32_t ctrl, rho_even, rho_odd;
+    bool accepted;
+    const char *what;
+  };
+  const Limit limits[] = {
+      {mrs_tb::vel_ctrl(true, 0), 0x399A, 0x471C, false, "K of 0"},
+      {mrs_tb::vel_ctrl(true, 15), 0x1FFF, 0x471C, false, "VEL_RHO_EVEN of 0x1FFF"},
+      {mrs_tb::vel_ctrl(true, 15), 0x8000, 0x471C, false, "VEL_RHO_EVEN of 0x8000"},
+      {mrs_tb::vel_ctrl(true, 15), 0x399A, 0x1FFF, false, "VEL_RHO_ODD of 0x1FFF"},
+      {mrs_tb::vel_ctrl(true, 15), 0x399A, 0x8000, false, "VEL_RHO_ODD of 0x8000"},
+      {mrs_tb::vel_ctrl(true, 15), 0xFFFF, 0x0000, false,
+       "VEL_RHO_EVEN of 0xFFFF and VEL_RHO_ODD of 0"},
+      {mrs_tb::vel_ctrl(true, 1), 0x2000, 0x7FFF, true,
+       "K of 1, VEL_RHO_EVEN of 0x2000, VEL_RHO_ODD of 0x7FFF"},
+      {mrs_tb::vel_ctrl(true, 15), 0x7FFF, 0x2000, true,
+       "K of 15, VEL_RHO_EVEN of 0x7FFF, VEL_RHO_ODD of 0x2000"},
+      {mrs_tb::vel_ctrl(false, 0), 0x0000, 0xFFFF, true,
+       "feature off with K of 0, VEL_RHO_EVEN of 0, VEL_RHO_ODD of 0xFFFF"},
+      {mrs_tb::vel_ctrl(true, 15), 0x399A, 0x471C, true, "feature on again"}};
+
+  // Give each accepted commit to the next frame, one frame at a time
+  uint32_t frame = 1;
+  for (const Limit &limit : limits) {
+    if (limit.accepted) {
+      wait_frames(tb, frame, 20000000);
+      drain_ring(tb);
+    }
+    pending(limit.ctrl, limit.rho_even, limit.rho_odd);
+    velocity_commit(tb, limit.accepted, std::string("commit with ") + limit.what);
+    if (!limit.accepted) continue;
+    std::printf("frame %u: VEL_CTRL 0x%04x, rho 0x%04x and 0x%04x\n", frame, limit.ctrl,
+                limit.rho_even, limit.rho_odd);
+    stream_frame(tb, scene, frame);
+    tb.run_until([&] { return mrs_model_frame_count(tb.model()) > frame && !(tb.apb_read(MRS_REG_STATUS) & 2); },
+                 5000000, "frame admitted");
+    uint32_t vel[MRS_VEL_WORDS] = {};
+    mrs_model_frame_vel_config(tb.model(), frame, vel);
+    check(tb, vel[MRS_VEL_CTRL] == limit.ctrl && vel[MRS_VEL_RHO_EVEN] == limit.rho_even &&
+                  vel[MRS_VEL_RHO_ODD] == limit.rho_odd,
+          "frame " + std::to_string(frame) + " took the committed VEL fields");
+    frame++;
+  }
+  wait_frames(tb, frame, 20000000);
+  drain_ring(tb);
+
+  // Check the flags of every frame. Frame 0 is the first of its sequence, 1 and 2
+  // have a kept map, 3 has the feature off and 4 follows it.
+  const bool on[] = {true, true, true, false, true};
+  VelocityTally total;
+  for (uint32_t k = 0; k < frame && k < 5; k++) {
+    VelocityExpect expect;
+    expect.on = on[k];
+    expect.usable = on[k] && k > 0 && on[k - 1];
+    expect.k_max = k == 1 ? 1 : 15;
+    total.add(check_velocity_fields(tb, scene, k, expect));
+  }
+  ring_totals(tb);
+  report_velocity(total);
+  check(tb, tb.records_checked() > 0, "records were produced");
+  quiet_checks(tb);
+}
+
+// Two targets in one range bin at different velocities, one 10 dB stronger
+void test_vel_strong(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 10);
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+  const auto expect = velocity_expectations(tb, scene, frames);
+  const VelocityTally total = check_velocity_run(tb, scene, frames, expect);
+
+  // Count the frames in which both targets of a range bin were resolved rightly
+  uint32_t pairs = 0;
+  for (uint32_t k = 1; k < frames; k++) {
+    const uint32_t n_range =
+        scene_register(scene, scene.frames[k].config, MRS_REG_CFG_BASE + 4 * MRS_CFG_N_RANGE, 256);
+    const auto outcomes = match_targets(scene, k, velocity_frame(tb, k), n_range);
+    for (size_t a = 0; a < outcomes.size(); a++)
+      for (size_t b = a + 1; b < outcomes.size(); b++) {
+        const TargetOutcome &one = outcomes[a], &two = outcomes[b];
+        if (std::abs(one.target.range - two.target.range) > 0.5 || !one.found || !two.found)
+          continue;
+        const bool right = one.fields.resolved && one.fields.k == one.k_true &&
+                           two.fields.resolved && two.fields.k == two.k_true;
+        pairs += right;
+        std::printf("  frame %u, range %.1f: D %.1f and %.1f (%.1f dB), %s\n", k,
+                    one.target.range, one.target.doppler, two.target.doppler,
+                    20 * std::log10(two.target.amp / one.target.amp),
+                    right ? "both resolved with the right k" : "not both resolved");
+      }
+  }
+  ring_totals(tb);
+  report_velocity(total);
+  check(tb, pairs > 0, std::to_string(pairs) + " pairs in one range bin both resolved with the right k");
+  check_resolution(tb, total, 0.8);
+  quiet_checks(tb);
+}
+
+// An exact alias: with VEL_RHO of a frame's parity times n a multiple of 1 and
+// a migration of zero, hypotheses n apart read one cell. A target whose k has
+// such a partner inside -K to K must come out weak, with k = 0, and every
+// other target resolved.
+void test_vel_alias(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 10);
+  const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
+  for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
+  wait_frames(tb, frames, 20000000);
+  drain_ring(tb);
+  const auto expect = velocity_expectations(tb, scene, frames);
+  const VelocityTally total = check_velocity_run(tb, scene, frames, expect);
+
+  uint32_t aliased = 0, aliased_weak = 0, clear = 0, clear_right = 0;
+  for (uint32_t k = 1; k < frames; k++) {
+    if (!expect[k].usable) continue;
+    const uint32_t config = scene.frames[k].config;
+    const bool odd = k & 1;
+    const uint32_t rho = scene_register(scene, config, odd ? MRS_REG_VEL_RHO_ODD : MRS_REG_VEL_RHO_EVEN, 0x4000);
+    const uint32_t mu = scene_register(scene, config, odd ? MRS_REG_VEL_MU_ODD : MRS_REG_VEL_MU_EVEN, 0);
+    const int32_t k_max = static_cast<int32_t>(expect[k].k_max);
+    const uint32_t n_range = scene_register(scene, config, MRS_REG_CFG_BASE + 4 * MRS_CFG_N_RANGE, 256);
+    for (const TargetOutcome &outcome : match_targets(scene, k, velocity_frame(tb, k), n_range)) {
+      if (!outcome.found) continue;
+      bool partner = false;
+      for (int32_t n = 1; n <= 2 * k_max; n++)
+        if ((rho * uint32_t(n)) % 16384 == 0 && (mu & 0xFFFF) == 0 &&
+            (std::abs(outcome.k_true + n) <= k_max || std::abs(outcome.k_true - n) <= k_max))
+          partner = true;
+      const VelocityFields &fields = outcome.fields;
+      if (partner) {
+        aliased++;
+        const bool weak = fields.weak && !fields.resolved && fields.doppler_full == fields.folded;
+        aliased_weak += weak;
+        if (!weak)
+          std::printf("  frame %u: range %u, bin %u, k %d has an alias and is not weak\n", k,
+                      outcome.range, outcome.doppler, outcome.k_true);
+      } else {
+        clear++;
+        clear_right += fields.resolved && fields.k == outcome.k_true;
+      }
+    }
+  }
+  ring_totals(tb);
+  report_velocity(total);
+  check(tb, aliased > 0 && aliased_weak == aliased,
+        std::to_string(aliased_weak) + " of " + std::to_string(aliased) +
+            " targets with an exact alias inside -K to K weak, unresolved and unrotated");
+  check(tb, clear > 0 && clear_right * 10 >= clear * 9,
+        std::to_string(clear_right) + " of " + std::to_string(clear) +
+            " targets without an alias resolved with the right k");
+  check(tb, total.wrong == 0, "no target resolved with a wrong k");
+  quiet_checks(tb);
+}
+
+// List overflow in a frame with the feature on: frame 1 has more detections
+// than the list holds, the overflow passes keep the strongest, and the
+// disambiguation pass tests the final list against the map of frame 0. Frame
+// 0 has few loops and a Hann window, frame 1 the loops and rectangular window
+// that keep a dense grid of cells apart, so its configuration is committed once
+// frame 0 is admitted.
+void test_vel_overflow(Testbench &tb, const Scene &scene) {
+  if (!preload_cubes(tb, scene)) return;
+  bring_up(tb, scene, 13);
+  stream_frame(tb, scene, 0);
+  tb.run_until([&] { return mrs_model_frame_count(tb.model()) >= 1 && !(tb.apb_read(MRS_REG_STATUS) & 2); },
+               5000000, "frame 0 admitted");
+  tb.write_config(scene.configs.at(scene.frames.at(1).config));
+  tb.commit(0);
+  stream_frame(tb, scene, 1);
+  wait_frames(tb, 2, 20000000);
+  drain_ring(tb);
+  const auto expect = velocity_expectations(tb, scene, 2);
+  const VelocityTally total = check_velocity_run(tb, scene, 2, expect);
+
+  const VelocityFrame entries = velocity_frame(tb, 1);
+  const uint32_t *summary = entries.summary_words.data();
+  const uint32_t total_found = summary[1] >> 16, drops = summary[2] & 0xFFFF;
+  std::printf("frame 1: %u detections, %zu kept, %u dropped\n", total_found, entries.records.size(),
+              drops);
+  check(tb, entries.records.size() == MRS_DET_MAX && drops > 0 && ((summary[3] >> 16) & 0x20),
+        "frame 1 overflowed the list, with drops and summary flag 5");
+  check(tb, total.no_candidate > 0,
+        std::to_string(total.no_candidate) + " records of frame 1 without a candidate");
+  ring_totals(tb);
+  report_velocity(total);
+  check_resolution(tb, total, 0.8);
+  quiet_checks(tb);
+}
+
+// Rising and falling edges of STATUS.DETECT_BUSY, polled every few cycles
+struct DetectWatch {
+  std::vector<uint64_t> starts, ends;
+  bool busy = false;
+  uint64_t next = 0;
+
+  void poll(Testbench &tb) {
+    if (tb.now() < next) return;
+    next = tb.now() + 4;
+    const bool now = tb.apb_read(MRS_REG_STATUS) & (1u << 4);
+    if (now && !busy) starts.push_back(tb.now());
+    if (!now && busy) ends.push_back(tb.now());
+    busy = now;
+  }
+};
+
+// Bring up after a reset with table 5 alone. The frames of the case make no
+// two-target request, so table 6 is never read.
+void bring_up_after_reset(Testbench &tb, const Scene &scene) {
+  bring_up(tb, scene, 10, 0, true, false);
+  tb.apb_write(MRS_REG_CTRL, 2, 0);
+  tb.write_table(MRS_TBL_DIRECTION, 0, scene.large.at(MRS_TBL_DIRECTION), 0);
+  tb.apb_write(MRS_REG_CTRL, 0, 0);
+}
+
+// Frames 0 and 1 from the preloaded cubes, with the detection stage of frame 1
+// timed. Frame 0 finds no kept map and frame 1 uses the map of frame 0.
+uint64_t velocity_pair(Testbench &tb, const Scene &scene, VelocityTally &total) {
+  const uint32_t done = tb.frames_done();
+  DetectWatch watch;
+  stream_frame(tb, scene, 0);
+  stream_frame(tb, scene, 1);
+  tb.run_until(
+      [&] {
+        watch.poll(tb);
+        return tb.frames_done() >= done + 2;
+      },
+      20000000, "frames 0 and 1");
+  drain_ring(tb);
+  const auto expect = velocity_expectations(tb, scene, 2);
+  total.add(check_velocity_run(tb, scene, 2, expect));
+  for (uint32_t k = 0; k < 2; k++)
+    check(tb, mrs_model_frame_requests(tb.model(), k) == 0,
+          "frame " + std::to_string(k) + " made no two-target request");
+  if (watch.starts.size() < 2 || watch.ends.size() < 2) {
+    tb.fail("detection stage of frame 1 not seen in STATUS");
+    return 0;
+  }
+  return watch.ends[1] - watch.starts[1];
+}
+
+// rst_n alone in the middle of the disambiguation pass and in the middle of the
+// dilation pass of frame 3, each followed by an access in the first cycle after
+// the reset and a new sequence whose first frame finds no kept map. The passes
+// are placed from the detection stage of frame 1, which frame 3 repeats: the
+// CFAR pass first, then 2K + 1 cycles for each detection, then N_r x 128 cycles
+// of dilation.
+void test_resets_vel(Testbench &tb, const Scene &scene) {
+  if (!preload_cubes(tb, scene)) return;
+  bring_up(tb, scene, 10);
+  VelocityTally total;
+  const uint64_t stage = velocity_pair(tb, scene, total);
+  const auto cfg = scene_config(scene, 0);
+  const uint32_t k_max = (scene_register(scene, 0, MRS_REG_VEL_CTRL, 0x0F00) >> 8) & 0xF;
+  const uint32_t detections = static_cast<uint32_t>(velocity_frame(tb, 1).records.size());
+  const uint64_t dilation = uint64_t(cfg[MRS_CFG_N_RANGE]) * 128;
+  const uint64_t disambiguation = uint64_t(detections) * (2 * k_max + 1);
+  std::printf("detection stage of frame 1: %" PRIu64 " cycles for %u detections, %" PRIu64
+              " of disambiguation and %" PRIu64 " of dilation\n",
+              stage, detections, disambiguation, dilation);
+  check(tb, stage > disambiguation + dilation,
+        "detection stage longer than its disambiguation and dilation passes");
+  const uint64_t cfar = stage - disambiguation - dilation;
+
+  struct Case {
+    const char *name;
+    uint64_t offset;
+  };
+  const Case cases[] = {{"the disambiguation pass", cfar + disambiguation / 2},
+                        {"the dilation pass", cfar + disambiguation + dilation / 2}};
+  for (const Case &item : cases) {
+    std::printf("reset case: rst_n in the middle of %s of frame 3, %" PRIu64
+                " cycles into its detection stage\n", item.name, item.offset);
+    DetectWatch watch;
+    stream_frame(tb, scene, 2);
+    stream_frame(tb, scene, 3);
+    tb.run_until(
+        [&] {
+          watch.poll(tb);
+          return watch.starts.size() >= 2;
+        },
+        20000000, "detection stage of frame 3");
+    const uint64_t start = watch.starts[1];
+    tb.run_until([&] { return tb.now() + 3 >= start + item.offset; }, 1000000, "reset point");
+    check(tb, tb.apb_read(MRS_REG_STATUS, 0) & (1u << 4),
+          "detection stage still running at cycle " + std::to_string(tb.now() - start) + " of it");
+    tb.clear_stream();
+    tb.reset_block(2, false, true);
+
+    // Read VEL_CTRL from the first cycle with the resets high. The read is decided
+    // in the first cycle after the reset, on the reset value.
+    const uint64_t access = tb.now();
+    const uint32_t ctrl = tb.apb_read_checked(MRS_REG_VEL_CTRL);
+    check(tb, ctrl == 0x0F00 && tb.now() == access + 3,
+          "VEL_CTRL read set up in the first cycle with the resets high completes " +
+              std::to_string(tb.now() - access) + " cycles later with 0x0F00");
+    uint32_t tag_frame = 0, tag_rows = 0;
+    check(tb, !mrs_model_vel_tag(tb.model(), &tag_frame, &tag_rows), "the model's kept map tag cleared");
+
+    // Start a new sequence, frame 0 without a kept map and frame 1 with the map of frame 0
+    bring_up_after_reset(tb, scene);
+    const uint64_t again = velocity_pair(tb, scene, total);
+    std::printf("detection stage of frame 1 after the reset: %" PRIu64 " cycles (%" PRIu64
+                " before)\n", again, stage);
+  }
+  ring_totals(tb);
+  report_velocity(total);
+  check_resolution(tb, total, 0.8);
+  quiet_checks(tb);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1797,6 +2664,7 @@ int main(int argc, char **argv) {
     std::printf("cannot read the scene in %s\n0 passed, 1 failed\n", dir.c_str());
     return 1;
   }
+  scene_dir = dir;
   Testbench tb(argc, argv, seed, settings, coverage);
   if (settings.random_fill) fill_buffers(tb, scene, seed);
 
@@ -1812,6 +2680,10 @@ int main(int argc, char **argv) {
       {"dmle_frames", test_dmle_frames},   {"dmle_switch", test_dmle_switch},
       {"dmle_errors", test_dmle_errors},   {"dmle_lengths", test_dmle_lengths},
       {"resets_dmle", test_resets},
+      {"vel_frames", test_vel_frames},     {"vel_abort", test_vel_abort},
+      {"vel_switch", test_vel_switch},     {"vel_commit", test_vel_commit},
+      {"vel_strong", test_vel_strong},     {"vel_alias", test_vel_alias},
+      {"vel_overflow", test_vel_overflow}, {"resets_vel", test_resets_vel},
   };
   if (test == "latency" || test == "latency_bfp" || test == "latency_ddm" || test == "latency_ddm_bfp" ||
       test == "latency_dmle" || test == "latency_dmle_bfp" || test == "latency_dmle_ddm") {

@@ -247,6 +247,27 @@ TOP_ARGS_resets_dmle  := +reset_list=6
 $(addprefix top-,$(TOP_DMLE_CI_TESTS)): top-%: top-build $(TOP_SCENES)/%/scene.txt
 	$(call top_run,$*,$*,$(TOP_ARGS_$*))
 
+# Velocity disambiguation. The interleaved frames come from the sequence of a
+# case's velocity section (dv/scenes/mrs_vel_scene.py). The overflow and reset
+# cases preload the range cubes of frames 0 and 1 into RC[0] and RC[1], and
+# their detection stages pass long stretches without memory traffic
+TOP_VEL_CI_TESTS := vel_frames vel_abort vel_switch vel_commit vel_strong vel_alias vel_overflow \
+                    resets_vel
+TOP_CI_TESTS     += $(TOP_VEL_CI_TESTS)
+TOP_TESTS        += $(addprefix top-,$(TOP_VEL_CI_TESTS))
+
+TOP_ARGS_vel_frames   := +cube_check=1 +random_fill=1
+TOP_ARGS_vel_switch   := +random_fill=1
+TOP_ARGS_vel_overflow := +watchdog=1000000
+TOP_ARGS_resets_vel   := +watchdog=1000000
+
+.PHONY: $(addprefix top-,$(TOP_VEL_CI_TESTS))
+
+$(TOP_VEL_CI_TESTS:%=$(TOP_SCENES)/%/scene.txt): dv/scenes/mrs_vel_scene.py
+
+$(addprefix top-,$(TOP_VEL_CI_TESTS)): top-%: top-build $(TOP_SCENES)/%/scene.txt
+	$(call top_run,$*,$*,$(TOP_ARGS_$*))
+
 # Full-size latency runs with elevation DML on, outside CI: the scenes of the
 # latency runs with the elevation column and tables
 .PHONY: top-latency_dmle latency-dmle top-latency_dmle_bfp latency-dmle-bfp
