@@ -185,6 +185,7 @@ module mrs_ctrl_regs
   logic                                       ddm_ok;
   logic                                       dmle_ok;
   logic                                       vel_ok;
+  logic          [                       4:0] ring_size_merged;
   logic                                       ring_size_ok;
   logic                                       table_large;
   logic                                       table_refused;
@@ -318,10 +319,13 @@ module mrs_ctrl_regs
   // Merge the written bytes into the read view
   assign merged = (read_view & ~byte_mask) | (pwdata_q & byte_mask);
 
-  // Write checks
-  assign commit = (addr == REG_CTRL) && merged[CTRL_COMMIT];
-  assign ring_size_ok  = (merged[4:0] >= 5'(RING_SIZE_LOG_MIN)) &&
-                         (merged[4:0] <= 5'(RING_SIZE_LOG_MAX));
+  // Write checks. COMMIT reads as zero and RING_SIZE as its register, so both
+  // are merged here without the read view, which keeps the ring head pin and
+  // the counter reads off the path to the write enables.
+  assign commit = (addr == REG_CTRL) && byte_mask[CTRL_COMMIT] && pwdata_q[CTRL_COMMIT];
+  assign ring_size_merged = (ring_size_q & ~byte_mask[4:0]) | (pwdata_q[4:0] & byte_mask[4:0]);
+  assign ring_size_ok = (ring_size_merged >= 5'(RING_SIZE_LOG_MIN)) &&
+                        (ring_size_merged <= 5'(RING_SIZE_LOG_MAX));
 
   assign geometry_ok = (pending_q.n_tx >= 4'(N_TX_MIN)) && (pending_q.n_tx <= 4'(N_TX_MAX)) &&
                        (pending_q.n_loop >= 8'(N_LOOP_MIN)) &&
