@@ -54,12 +54,18 @@ tag is needed. The record is built as follows.
      - ``format_error`` of the meta entry
    * - el_count, el_edge, el_index, el_dml_frac, el_index2
      - ``count``, ``edge_hit``, ``index``, ``frac`` and ``index2`` of the elevation DML result
+   * - doppler_full
+     - in a frame with ``vel`` in the context of the frame's slot, ``d_s + 128 k`` with ``d_s`` the signed Doppler bin and ``k`` the ``vel.k`` of the meta entry; otherwise the DDM result's ``doppler_full``
+   * - vel_resolved, vel_weak
+     - ``vel.resolved`` and ``vel.weak_rival`` of the meta entry in a frame with ``vel``, else 0
 
 A record with a read error has az_index, az_frac, az_index2, el_beam, el_frac,
 beam_snr and every elevation DML field set to zero, whatever the results hold.
 Elevation DML already gives a zero result for such a detection, and for every
 detection of a frame with ``DMLE_CTRL.ENABLE`` off, so those records carry the
-same bits as in a block without the feature.
+same bits as in a block without the feature. A read error leaves doppler_full,
+vel_resolved and vel_weak as they are, because they come from the detection
+stage.
 
 Summary
 ~~~~~~~
@@ -103,6 +109,12 @@ summary. Its fields are counted over the frame's records.
      - records with el_count 2
    * - flag 10, elevation DML
      - ``dmle`` of the context of the frame's slot
+   * - flag 11, velocity disambiguation
+     - ``vel`` of the context of the frame's slot
+   * - flag 12, no kept map
+     - ``vel_no_map`` of the end marker, in a frame with flag 11
+   * - vel_resolved
+     - records with vel_resolved set
 
 Ring writes
 ~~~~~~~~~~~
@@ -111,7 +123,7 @@ Entries are issued in order at up to one per cycle, and the writer does not
 wait for a response before the next write. Entry ``k`` of the running count is
 issued only while ``k - RING_TAIL`` is below ``2^RING_SIZE``, with the tail
 register as it reads in the cycle of the check. Its request carries the index
-``k mod 2^RING_SIZE``, and bits 255:222 of its data beat are zero.
+``k mod 2^RING_SIZE``, and bits 255:224 of its data beat are zero.
 
 ``RING_HEAD`` advances by one in the cycle after each write response, error or
 not. A response with an error also raises ``ring_write_error`` in that cycle.
