@@ -26,6 +26,12 @@ In a DDM frame the snapshot passes through the demultiplexer of the next
 section, and calibration takes its demultiplexed channels in place of the
 snapshot's own.
 
+In a TDM frame with velocity disambiguation on, the channel of each element
+passes through the rotation of `Velocity disambiguation`_ between the landed
+(decoded) snapshot and calibration. It rotates only the channels of a resolved
+detection with ``k`` not zero and no read or format error. Every other channel
+passes unchanged.
+
 Calibrated element
 ~~~~~~~~~~~~~~~~~~
 
@@ -76,7 +82,8 @@ For every detection in list order the unit sends:
   (0 in TDM) on every element,
 - one ``mrs_meta_t`` with ``is_end`` = 0, the list entry (``mrs_det_t``), the
   ``read_error`` and ``format_error`` flags, the demultiplexer result ``ddm``
-  (rotation, exponent, weak flag and full Doppler index, all zero in TDM), and
+  (rotation, exponent, weak flag and full Doppler index, all zero in TDM), the
+  list entry's velocity result ``vel`` as the list stream gave it, and
   ``total`` and ``drops`` zero.
 
 The three element streams carry identical data. Each has its own 16-entry
@@ -88,7 +95,7 @@ uses only the elevation subarray, so that its stream stays in step with the
 other two. After the last detection's elements have been taken by all three
 consumers, the unit sends one ``mrs_meta_t`` end marker with ``is_end`` = 1,
 ``det`` zero, ``read_error`` and ``format_error`` = 0 and the ``total`` and
-``drops`` of the list's end marker. An aborted frame's list holds only the end
+``drops`` and ``vel_no_map`` of the list's end marker. An aborted frame's list holds only the end
 marker, so its meta stream is only that end marker.
 
 Throughput
@@ -103,4 +110,7 @@ cycles after its last beat. Calibration produces one element per cycle, so with
 every consumer ready a detection takes 72 cycles once its snapshot has landed.
 This sustains one detection every 256 cycles with memory latencies of 80 to 120
 cycles in both formats. In a DDM frame the demultiplexer sits between the
-landed snapshot and calibration and keeps the same rate.
+landed snapshot and calibration and keeps the same rate. In a frame with
+velocity disambiguation on, the rotation adds 9 cycles between the landed
+snapshot and calibration at the same rate of one element per cycle. Frames with
+the feature off keep the timing of a block without it.
