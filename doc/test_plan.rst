@@ -419,3 +419,100 @@ target.
      - ``latency-dmle``, ``latency-dmle-bfp``, ``latency-dmle-ddm``,
        ``latency-cap-dmle`` (not CI)
      -
+
+Velocity disambiguation
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests of velocity disambiguation check every record and summary
+against the model, the velocity fields against the rules of the feature, and
+the wrap counts and azimuths of the scene's targets against the scene (see
+``dv/top/README.rst``). The cover points are those of ``mrs_vel_cover``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 26 26
+
+   * - Feature or corner case
+     - Specification
+     - Tests
+     - Cover points
+   * - ``VEL_CTRL`` to ``VEL_WEAK``: reset values, fields, byte strobes, the
+       unmapped words around them, writes refused while armed
+     - interface, Registers
+     - ``top-vel_commit``
+     -
+   * - Commits with ``ENABLE`` set refused with ``MIMO_MODE.DDM``, ``K`` of 0
+       and each ``rho`` below 0x2000 or above 0x7FFF, nothing armed; ``K`` of 1
+       and 15 and ``rho`` of 0x2000 and 0x7FFF accepted; the limits not checked
+       with ``ENABLE`` clear; the committed fields in the frame's context
+     - interface, Velocity disambiguation and Registers
+     - ``top-vel_commit``
+     -
+   * - Setting of each frame at the start of its detection stage, frames with
+       the feature off equal to those of a block without it
+     - interface, Velocity disambiguation
+     - ``top-vel_switch``, ``top-vel_commit``, every older top-level test
+     - ``mrs_vel_cover.vel_stage_on``, ``vel_stage_off``
+   * - Kept map usable after a frame with the feature on, and not after a
+       reset, an aborted frame, a frame with the feature off or a DDM frame;
+       summary flags 11 and 12
+     - interface, Velocity disambiguation; datapath, Kept map and tag
+     - ``top-vel_frames``, ``top-resets_vel`` and the first frame of every
+       test (reset), ``top-vel_abort`` (aborted), ``top-vel_switch`` (off and
+       DDM), ``top-vel_commit`` (off)
+     - ``mrs_vel_cover.vel_map_usable``, ``vel_no_map_reset``,
+       ``vel_no_map_aborted``, ``vel_no_map_off``, ``vel_no_map_ddm``
+   * - Hypothesis test: resolved, weak, unresolved without a candidate, ``k``
+       of -15 and 15, a previous range bin outside the kept frame
+     - datapath, Disambiguation pass
+     - ``top-vel_frames`` (``k`` of -15 and 15, targets near the range edges),
+       ``top-vel_alias`` (weak), ``top-vel_overflow`` (without a candidate)
+     - ``mrs_vel_cover.vel_resolved``, ``vel_weak``, ``vel_no_candidate``,
+       ``vel_k_min``, ``vel_k_max``, ``vel_row_outside``
+   * - Wrap counts of the scene: targets beyond the unambiguous span in both
+       directions, interleaved periods and both parities, range migration
+       between and within frames
+     - interface, Velocity disambiguation (Hypotheses, Choosing rho, mu and K)
+     - ``top-vel_frames``, ``top-vel_abort``, ``top-vel_switch``,
+       ``top-vel_strong`` (each target against the scene), ``test-vel``
+     -
+   * - Two targets in one range bin, one 10 dB stronger, with a hypothesis of
+       the weaker one on the stronger one's peak (design review R27)
+     - interface, Hypotheses
+     - ``top-vel_strong``, ``test-vel``
+     -
+   * - Exact alias of ``rho`` of 1.25 with ``mu`` of 0 and ``K`` of 2: the
+       aliased targets weak and unrotated (design review R26)
+     - interface, Choosing rho, mu and K
+     - ``top-vel_alias``, ``test-vel``
+     -
+   * - Snapshot rotation of resolved TDM detections after the BFP decode, with
+       the usual table 2 and with slots 0.4 loop periods apart; no rotation of
+       an unresolved detection; a failed snapshot keeps its ``k``
+     - interface, Snapshot rotation and Record and summary; datapath,
+       Snapshot rotation
+     - ``top-vel_frames`` (both formats), ``top-vel_alias``,
+       ``top-vel_strong`` (failed snapshots), ``test-snap``
+     - ``mrs_vel_cover.vel_rotated``
+   * - Record fields doppler_full, vel_resolved and vel_weak, the summary's
+       vel_resolved, ``d_s`` of -64 with ``k`` of -15 (design review R30)
+     - interface, Descriptor ring
+     - every ``top-vel_*`` test and ``top-resets_vel``, ``test-pcw``,
+       ``vel-model-check``
+     -
+   * - List overflow with the feature on: overflow passes first, then the
+       disambiguation of the final list
+     - interface, Velocity disambiguation; datapath, Pass order
+     - ``top-vel_overflow``
+     -
+   * - Frames with the feature on and off in flight together, the detection
+       stage of each setting overlapping the acquisition of the other
+     - interface, Velocity disambiguation and Sequencing
+     - ``top-vel_switch``
+     -
+   * - ``rst_n`` alone in the middle of the disambiguation pass and of the
+       dilation pass, an access in the first cycle after the reset, then a
+       new sequence
+     - interface, Resets and Velocity disambiguation
+     - ``top-resets_vel``, ``test-vel`` (resets in both passes)
+     -
