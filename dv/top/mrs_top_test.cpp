@@ -1819,7 +1819,7 @@ struct VelocityExpect {
 struct VelocityTally {
   uint32_t records = 0, resolved = 0, weak = 0, rotated = 0;
   uint32_t targets = 0, missing = 0, right = 0, wrong = 0, weak_targets = 0, unresolved = 0;
-  uint32_t az_right = 0, no_candidate = 0;
+  uint32_t az_checked = 0, az_right = 0, no_candidate = 0, failed_right = 0;
   int32_t k_low = 99, k_high = -99;
 
   void add(const VelocityTally &other) {
@@ -1833,8 +1833,10 @@ struct VelocityTally {
     wrong += other.wrong;
     weak_targets += other.weak_targets;
     unresolved += other.unresolved;
+    az_checked += other.az_checked;
     az_right += other.az_right;
     no_candidate += other.no_candidate;
+    failed_right += other.failed_right;
     k_low = std::min(k_low, other.k_low);
     k_high = std::max(k_high, other.k_high);
   }
@@ -1848,12 +1850,16 @@ void report_velocity(const VelocityTally &tally) {
               tally.resolved ? tally.k_high : 0, tally.rotated, tally.weak, tally.no_candidate,
               tally.targets, tally.right, tally.wrong, tally.weak_targets, tally.unresolved,
               tally.missing, tally.az_right);
+  if (tally.failed_right)
+    std::printf("velocity records with a failed snapshot that kept the right k: %u\n",
+                tally.failed_right);
 }
 
 // Outcome of one scene target in one frame
 struct TargetOutcome {
   VelocityTarget target;
   bool found = false;
+  bool failed = false;  // snapshot read or format error
   int32_t k_true = 0;
   VelocityFields fields{};
   uint32_t range = 0, doppler = 0, count = 0, az = 0, az2 = 0;
@@ -1884,6 +1890,7 @@ std::vector<TargetOutcome> match_targets(const Scene &scene, uint32_t scene_fram
       outcome.range = record_range(words);
       outcome.doppler = record_doppler(words);
       outcome.count = (words[1] >> 16) & 3;
+      outcome.failed = (record_flags(words) & 2) != 0;
       outcome.az = words[2] & 0xFF;
       outcome.az2 = (words[2] >> 16) & 0xFF;
     }
@@ -1967,7 +1974,9 @@ VelocityTally check_velocity_fields(Testbench &tb, const Scene &scene, uint32_t 
     }
     if (outcome.fields.resolved && outcome.fields.k == outcome.k_true) {
       tally.right++;
-      tally.az_right += azimuth_right(outcome);
+      tally.failed_right += outcome.failed;
+      tally.az_checked += !outcome.failed;
+      tally.az_right += !outcome.failed && azimuth_right(outcome);
     } else if (outcome.fields.resolved) {
       tally.wrong++;
       std::printf("  %s: range %u, bin %u resolved with k %d, the scene has k %d (D %.1f)\n",
@@ -2035,10 +2044,10 @@ void check_resolution(Testbench &tb, const VelocityTally &total, double share) {
                 total.right, total.targets, 100 * right, 100 * share, total.wrong);
   check(tb, total.targets > 0 && right >= share && total.wrong == 0, text);
   std::snprintf(text, sizeof text,
-                "%u of %u targets resolved with the right k have the azimuth of the scene "
-                "within two steering indices",
-                total.az_right, total.right);
-  check(tb, total.right > 0 && total.az_right * 10 >= total.right * 9, text);
+                "%u of %u targets resolved with the right k and read without error have the "
+                "azimuth of the scene within two steering indices",
+                total.az_right, total.az_checked);
+  check(tb, total.az_checked > 0 && total.az_right * 10 >= total.az_checked * 9, text);
 }
 
 // Preload a range cube of the scene into a buffer and hold it against the
@@ -2379,15 +2388,41 @@ void test_vel_commit(Testbench &tb, const Scene &scene) {
   quiet_checks(tb);
 }
 
-// Two targets in one range bin at different velocities, one 10 dB stronger
+// Two targets in one range bin at different velocities, one 10 dB stronger.
+// The snapshots of range bin 15 in DC[0] fail from frame 2 on, and those records
+// keep their wrap count.
 void test_vel_strong(Testbench &tb, const Scene &scene) {
+  const uint32_t failing = 15;
+  const uint64_t dc0 = cfg_base(scene_config(scene, 0), MRS_CFG_DC_BASE0_LO);
+  const uint64_t range_bytes = 128 * 768;
+  tb.on_frame_done = [&](uint32_t frame) {
+    if (frame == 0)
+      tb.add_region(dc0 + failing * range_bytes, dc0 + (failing + 1) * range_bytes, 1, 2);
+  };
   bring_up(tb, scene, 10);
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
   for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
   wait_frames(tb, frames, 20000000);
   drain_ring(tb);
+  tb.on_frame_done = nullptr;
+  tb.clear_error_regions();
   const auto expect = velocity_expectations(tb, scene, frames);
   const VelocityTally total = check_velocity_run(tb, scene, frames, expect);
+
+  // Count the failed snapshots of frame 2 and those that kept a resolved k
+  uint32_t failed = 0, kept = 0;
+  for (const auto &words : velocity_frame(tb, 2).records) {
+    if (!(record_flags(words) & 2)) continue;
+    const VelocityFields fields = record_velocity(words.data());
+    failed += record_range(words) == failing;
+    kept += fields.resolved && fields.k != 0;
+  }
+  check(tb, failed > 0 && failed == mrs_model_register(tb.model(), MRS_REG_CNT_SNAP_ERRORS),
+        std::to_string(failed) + " records of frame 2 with a failed snapshot, all at range " +
+            std::to_string(failing));
+  check(tb, kept > 0 && total.failed_right > 0,
+        std::to_string(kept) + " of them resolved with k not zero, " +
+            std::to_string(total.failed_right) + " with the k of the scene");
 
   // Count the frames in which both targets of a range bin were resolved rightly
   uint32_t pairs = 0;
