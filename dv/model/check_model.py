@@ -1837,7 +1837,7 @@ def check_ddm_registers(lib):
     print("block model: DDM registers and commit rule")
     model = BlockModel.__new__(BlockModel)
     model.lib, model.handle, model.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
-    check(model.read(0x000) == (0x4D520104, 0), "ID 0x4D520103")
+    check(model.read(0x000) == (0x4D520104, 0), "ID 0x4D520104")
     check([model.read(a) for a in (0x164, 0x168, 0x16C)] == [(0, 0), (1, 0), (0x400, 0)],
           "MIMO_MODE, N_DDM, DDM_WEAK reset to 0, 1, 0x0400")
     for addr in (0x164, 0x168, 0x16C):
