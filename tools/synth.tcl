@@ -75,10 +75,12 @@ set log_path $out_dir/synth.log
 
 # Find the units that the top instantiates
 set units {}
+set instances [dict create]
 set channel [open $top_source]
 foreach line [split [read $channel] "\n"] {
-  if {[regexp {^\s+(mrs_[a-z0-9_]+)\s+u_[a-z0-9_]+\s*\($} $line -> module]} {
+  if {[regexp {^\s+(mrs_[a-z0-9_]+)\s+(u_[a-z0-9_]+)\s*\($} $line -> module instance]} {
     lappend units $module
+    dict set instances $module $instance
   }
 }
 close $channel
@@ -158,12 +160,45 @@ foreach line [split [read_report $out_dir/failing.rpt] "\n"] {
   }
 }
 
-# Shorten the estimate's latest paths to start, end and the cells between.
-# A path between black boxes and ports belongs to another unit or to the top,
-# so it is listed but does not count for this unit's slack.
-proc outside {point} {
-  return [expr {[string first / $point] >= 0 || [string first . $point] < 0}]
+# Tell the top's wiring from the unit's paths. mrs_top holds no logic, so a
+# path that neither starts nor ends in the unit and whose end no cell drives
+# runs only along wires between black-box pins and ports. Its slack rests on
+# the guessed times of the box pins alone, and make synth times it with the
+# real units, so it is listed but does not count for the unit. A path through
+# the unit's logic from one of its inputs to one of its outputs still counts.
+set unit_prefix [expr {$unit eq $top ? "" : "[dict get $instances $unit]."}]
+
+proc in_unit {point} {
+  global unit_prefix
+  return [expr {$unit_prefix ne "" && [string match "$unit_prefix*" $point]}]
 }
+
+proc end_object {point} {
+  if {[string first / $point] >= 0} {
+    return [get_pins -quiet $point]
+  }
+  return [get_ports -quiet $point]
+}
+
+proc wiring_only {start end} {
+  global unit_prefix boxes
+  if {$unit_prefix eq "" || [in_unit $start] || [in_unit $end]} {
+    return 0
+  }
+  set object [end_object $end]
+  if {[llength $object] == 0} {
+    note "no pin or port $end to trace; its path counts for the unit"
+    return 0
+  }
+  foreach cell [get_fanin -to $object -only_cells] {
+    if {[lsearch -exact $boxes [get_property $cell ref_name]] < 0} {
+      return 0
+    }
+  }
+  return 1
+}
+
+# Shorten the estimate's latest paths to start, end and the cells between
 
 set estimate [read_report $out_dir/estimate.rpt]
 set short [open $out_dir/paths_short.rpt w]
@@ -194,14 +229,13 @@ foreach line [concat [split $estimate "\n"] {{}}] {
       lappend counts "[dict get $kinds $kind] $kind"
       incr length [dict get $kinds $kind]
     }
-    set glue [expr {$module eq $top && [llength $boxes] > 0 && [outside $start] && [outside $end] &&
-                    ([string first / $start] >= 0 || [string first / $end] >= 0)}]
+    set glue [expr {$module eq $top && [wiring_only $start $end]}]
     if {!$glue && ($estimate_slack eq "" || $slack < $estimate_slack)} {
       set estimate_slack $slack
       set estimate_path [expr {$module eq $top ? "$start -> $end" : "$module: $start -> $end"}]
     }
     puts $short [format "%9.1f  %5d  %s: %s -> %s: %s%s" $slack $length $module \
-      $start $end [join $counts ", "] [expr {$glue ? " (outside the unit)" : ""}]]
+      $start $end [join $counts ", "] [expr {$glue ? " (wiring of the top)" : ""}]]
     set path ""
   }
 }
@@ -253,14 +287,21 @@ if {![regexp {the latest path runs from (\S+) to ([^,;[:space:]]+)} $latest -> s
 set start [point_name $start]
 set end [point_name $end]
 set tool_path "$start -> $end"
-if {$unit ne $top && [outside $start] && [outside $end]} {
-  append tool_path " (outside the unit)"
+set tool_wiring [wiring_only $start $end]
+if {$tool_wiring} {
+  append tool_path " (wiring of the top, not counted)"
 }
 
 # Report the worse of the two figures, so that a run met by the estimate alone
 # does not pass for met. FLOW-040 gives whole picoseconds, so the estimate is
-# rounded for the comparison and kept when the two agree.
-if {$tool_slack < round($estimate_slack)} {
+# rounded for the comparison and kept when the two agree. When FLOW-040 comes
+# from the top's wiring, it says nothing of the unit, and the estimate of the
+# unit's own paths is the result.
+if {$tool_wiring} {
+  set result_slack $estimate_slack
+  set result_path $estimate_path
+  set result_source "layout estimate, as FLOW-040 comes from the top's wiring"
+} elseif {$tool_slack < round($estimate_slack)} {
   set result_slack $tool_slack
   set result_path $tool_path
   set result_source "gatesyn's summary (FLOW-040)"
