@@ -801,6 +801,12 @@ of the map format compared as integers, so a step of 2,048 is close to a factor
 of two in power (about 3 dB). The best candidate has the smallest score, with
 ties to the smallest ``|k|`` and then to the negative ``k``.
 
+The candidate test relies on the CFAR noise estimate of the detection being
+near the noise floor. With few chirp loops (``N_l`` of 16, say) a CA window whose
+Doppler training cells lie in the target's own main lobe gives an estimate a few
+dB under the peak, and sidelobes of the kept map then pass as candidates. Use
+the OS mode or wider Doppler guard cells in such frames.
+
 The detection is resolved when there is a candidate and no other candidate's
 score is within ``VEL_WEAK`` of the best. When another candidate is that close,
 which includes two hypotheses that read the same kept-map cell, the detection
