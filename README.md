@@ -6,7 +6,8 @@ builds a range cube and a Doppler cube in external memory, detects targets with
 CFAR and writes a point cloud into a descriptor ring. Every detection gets a
 deterministic maximum-likelihood (DML) azimuth estimate for one or two targets
 over 256 calibrated steering vectors, and a frame can also ask for a DML
-elevation estimate of one or two targets over 64 vectors of an elevation column.
+elevation estimate of one or two targets over 64 vectors of an elevation column
+and for velocity disambiguation across interleaved frames.
 The block runs on one clock and is written in SystemVerilog for a 600 MHz
 target on ASAP7.
 
@@ -21,13 +22,19 @@ target on ASAP7.
                               │ engine and   │                          │ stage start
                               │ port guard   │                          ▼ and release
                               └──────────────┘
-        range cube ──> Doppler ──> Doppler cube       NCI map ──> CFAR ──> detection list
-                       (2 x 128 pt, TDM phase,                   (CA/OS, local max,
-                        NCI power)                                 4,096 cap)
+        range cube ──> Doppler ──> Doppler cube       NCI map ──> CFAR ──────> detection list
+                       (2 x 128 pt, TDM phase,                   (CA/OS, local     (with wrap
+                        NCI power)                                max, 4,096 cap)   counts)
+                                                                   │     ▲
+                                                                   ▼     │
+                                                         velocity disambiguation
+                                                         (kept dilated map of the
+                                                          frame before, 2K + 1
+                                                          hypotheses per detection)
         detection list ──> snapshot fetch ──> beamformer ───────────┐
                            and calibration ──> DML1 ──> DML2 ───────┼──> point-cloud writer ──> ring
-                                      │       (64 CORDIC  (32 pair  │
-                                      │        rotators)   lanes)   │
+                           (wrap      │       (64 CORDIC  (32 pair  │
+                            rotation) │        rotators)   lanes)   │
                                       └──────> elevation DML ───────┘
                                               (8 rotators, 8 pair lanes)
 ```
@@ -81,6 +88,20 @@ target on ASAP7.
   carry the count, the vector indices, the refinement and an edge flag, and the
   summary counts the two-target decisions. Frames with the feature off, in
   either MIMO mode and cube format, are bit-exact with release 1.2.
+- Velocity disambiguation across interleaved frames, chosen per frame by
+  `VEL_CTRL`: software alternates the chirp-loop period between frames, and
+  every detection of a TDM frame is tested for its wrap count k (up to ±15)
+  against a dilated copy of the previous frame's NCI map, which a new unit keeps
+  on chip. A detection is resolved only when one hypothesis stands out, so an
+  aliasing choice of periods or a crowded range bin gives an unresolved or weak
+  detection, never a wrong correction. Snapshot fetch rotates each slot of a
+  resolved detection by the phase that the wrapped TDM correction left, so the
+  beamformer and every DML unit see the snapshot of the unwrapped velocity.
+  Records carry the unwrapped Doppler index and resolved and weak flags, and
+  the summary counts the resolved records. The ratio of the loop periods and
+  the range migration are programmed for even and odd frame numbers, so one
+  configuration serves the whole sequence. Frames with the feature off, in
+  either MIMO mode and cube format, are bit-exact with release 1.3.
 
 The specification is in `doc/interface.rst` (ports, registers, memory and ring
 layouts) and `doc/datapath.rst` (the arithmetic of every unit). The register
@@ -118,7 +139,9 @@ Other targets measure the figures below or run longer checks: `sqnr`,
 `top-overflow_ddm`, `top-ddm_sweep`, `dmle-psnr`, `dmle-single`,
 `dmle-single-bfp`, `dmle-single-ddm`, `dmle-pair`, `dmle-pair-bfp`,
 `dmle-pair-ddm`, `dmle-thresholds`, `latency-dmle`, `latency-dmle-bfp`,
-`latency-dmle-ddm`, `latency-cap-dmle`, `top-resets-all`, `top-model-full`, `synth`,
+`latency-dmle-ddm`, `latency-cap-dmle`, `vel-wrap`, `vel-wrap-bfp`, `vel-strong`,
+`vel-dml-single`, `vel-dml-pair`, `latency-vel`, `latency-vel-bfp`,
+`latency-cap-vel`, `top-resets-all`, `top-model-full`, `synth`,
 `synth-unit UNIT=<unit>`, `pnr UNIT=<unit>`, `equiv UNIT=<unit>`, `gate-test`
 and `gate-xstart`.
 
