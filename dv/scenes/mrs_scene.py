@@ -551,6 +551,79 @@ def velocity_cubes(array, configs, case, targets, rng):
     return cubes
 
 
+def velocity_grid(array, cfg, spec, rng):
+    """Range cubes of a measured frame and of the frame before it, for the latency
+    runs with velocity disambiguation. The measured frame holds a grid of target
+    cells as range_cube gives it, each row with one wrap count and every cell of a
+    row at its own power, and the frame before holds the same cells where the
+    disambiguation pass of the measured frame reads its true hypothesis."""
+    n_tx, n_loop, n_range = cfg["n_tx"], cfg["n_loop"], cfg["n_range"]
+    range_step = spec.get("range_step", 2)
+    doppler_step = spec.get("doppler_step", 4)
+    amp = float(spec.get("amp", 2000))
+    levels = float(spec.get("level_spread", 4))
+    classes = number(spec.get("level_classes", 1))
+    sigma = float(spec.get("noise", 20))
+    spread = float(spec.get("separation", 1.2)) * 4.5
+    k_max = (cfg["vel_ctrl"] >> 8) & 0xF
+    rho = cfg["vel_rho_even"] if number(spec.get("measured", 2)) % 2 == 0 else cfg["vel_rho_odd"]
+    if cfg["vel_mu_even"] or cfg["vel_mu_odd"]:
+        raise ValueError("velocity grid needs mu of 0, so that every row keeps its cells")
+    cells = [(r, d) for r in range(0, n_range, range_step) for d in range(0, 128, doppler_step)]
+    pairs = set(rng.choice(len(cells), size=min(spec.get("pairs", 0), len(cells)),
+                           replace=False).tolist())
+    slot = np.arange(16 * n_tx) // 16
+    loops = np.arange(128)
+    cubes = [np.zeros((128, 12, 128, 16, 2), np.uint32) for _ in range(2)]
+    truth = []
+    by_range = {}
+    for index, (r, d) in enumerate(cells):
+        by_range.setdefault(r, []).append((index, d))
+    for r in range(n_range):
+        rows = [sigma * (rng.standard_normal((128, 16 * n_tx)) +
+                         1j * rng.standard_normal((128, 16 * n_tx))) for _ in range(2)]
+        row_cells = by_range.get(r, [])
+        wraps = int(rng.integers(-k_max, k_max + 1))
+
+        # Give each class of cells its own ladder. With classes of 2 the cells
+        # that a detection's hypotheses read in a dense row are those of its own
+        # class, so the ladder steps can be twice as large.
+        group = [((d if d < 64 else d - 128) + 64) // doppler_step % classes for _, d in row_cells]
+        ladder = np.zeros(len(row_cells))
+        for member in range(classes):
+            places = [k for k, g in enumerate(group) if g == member]
+            order = rng.permutation(len(places))
+            for place, rank in zip(places, order):
+                ladder[place] = rank / max(len(places) - 1, 1)
+        for (index, d), step in zip(row_cells, ladder):
+            signed = d if d < 64 else d - 128
+            centre = rng.uniform(24, 231)
+            azimuths = [centre - spread / 2, centre + spread / 2] if index in pairs else [centre]
+            channels = np.zeros(16 * n_tx, complex)
+            for az in azimuths:
+                u = (az - 127.5) / 144.0
+                resp = array.response(u, rng.uniform(-0.3, 0.3))[:16 * n_tx]
+                channels += np.exp(2j * np.pi * rng.uniform()) * resp
+
+            # Scale the cell to its power on the row's ladder
+            level = amp * levels ** (step - 0.5)
+            channels *= level * np.sqrt(16 * n_tx / np.sum(np.abs(channels) ** 2))
+
+            # Measured frame at D, the frame before at round(rho D) in its own bins
+            big_d = signed + 128 * wraps
+            before = (rho * big_d + 8192) >> 14
+            for values, index_d in zip(rows, (big_d, before)):
+                tdm = np.exp(2j * np.pi * index_d * slot / (128 * n_tx))
+                doppler = np.exp(2j * np.pi * (index_d % 128) * loops / 128)
+                values += np.outer(doppler, channels * tdm)
+            truth.append((r, big_d, azimuths[0], level))
+        for cube, values in zip(cubes, rows):
+            values[n_loop:] = 0
+            words = pack_words(values).reshape(128, n_tx, 16)
+            cube[r // 2, :n_tx, :, :, r % 2] = words.transpose(1, 0, 2)
+    return cubes[0], cubes[1], truth, len(pairs)
+
+
 def write_truth(handle, timing, index, number_, targets):
     import mrs_vel_scene
     handle.write("frame %d %d\n" % (index, number_))
@@ -682,6 +755,26 @@ def generate(case, out_dir):
         for slot, cube in enumerate(velocity_cubes(array, configs, case, targets, rng)):
             cube.tofile(os.path.join(out_dir, "range_cube%d.bin" % slot))
         print("scene: range cubes of frames 0 and 1")
+    if "velocity_grid" in case:
+        spec = case["velocity_grid"]
+        measured = number(spec.get("measured", 2))
+        cfg = configs[case["frames"][measured].get("config", 0)]
+        worst = velocity_rule(cfg)
+        if min(worst) < 3:
+            raise ValueError("velocity grid configuration breaks the rule for rho, mu and K")
+        current, before, cells, pairs = velocity_grid(array, cfg, spec, rng)
+
+        # Write the measured cube for the even slot and the one before it for the odd
+        slots = (current, before) if measured % 2 == 0 else (before, current)
+        for slot, cube in enumerate(slots):
+            cube.tofile(os.path.join(out_dir, "range_cube%d.bin" % slot))
+        with open(os.path.join(out_dir, "velocity.txt"), "w") as handle:
+            handle.write("frame %d %d\n" % (measured, measured))
+            for r, big_d, az, level in cells:
+                handle.write("target %d %d %.3f %.1f\n" % (r, big_d, az, level))
+        print("scene: velocity grid of %d cells, %d of them pairs, measured in frame %d, "
+              "smallest alias distance %.2f and %.2f bins" % (len(cells), pairs, measured,
+                                                             worst[0], worst[1]))
     print("scene: %s, %d frames" % (out_dir, len(case["frames"])))
 
 

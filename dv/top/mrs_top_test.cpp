@@ -2662,6 +2662,171 @@ void test_resets_vel(Testbench &tb, const Scene &scene) {
   quiet_checks(tb);
 }
 
+// Full-size latency runs with velocity disambiguation on. Frame 0 has the
+// feature off and frame 2 repeats its cube with the feature on, so the two
+// detection stages give the time of both passes. Frame 1 keeps the map that
+// frame 2 reads, and the frame-done interrupt of frames 0 and 1 is cleared
+// before frame 2 ends.
+void latency_vel(Testbench &tb, const Scene &scene, bool at_cap) {
+  if (!preload_cubes(tb, scene)) return;
+  bring_up(tb, scene, 13);
+  tb.apb_write(MRS_REG_IRQ_ENABLE, 1u << MRS_IRQ_FRAME_DONE, 0);
+  DetectWatch watch;
+  auto watched = [&](const std::function<bool()> &done) {
+    return [&, done] {
+      watch.poll(tb);
+      return done();
+    };
+  };
+
+  // Stream the three frames, the configuration of frames 1 and 2 committed once frame 0 is admitted
+  stream_frame(tb, scene, 0);
+  tb.run_until(watched([&] {
+                 return mrs_model_frame_count(tb.model()) >= 1 && !(tb.apb_read(MRS_REG_STATUS) & 2);
+               }),
+               5000000, "frame 0 admitted");
+  tb.write_config(scene.configs.at(scene.frames.at(1).config));
+  tb.commit(0);
+  stream_frame(tb, scene, 1);
+  stream_frame(tb, scene, 2);
+  tb.run_until(watched([&] { return tb.frames_done() >= 2; }), 40000000, "frames 0 and 1");
+  tb.apb_write(MRS_REG_IRQ_STATUS, 1u << MRS_IRQ_FRAME_DONE, 0);
+  check(tb, !tb.irq(), "frame-done interrupt of frames 0 and 1 cleared");
+  tb.run_until(watched([&] { return tb.stream_idle(); }), 40000000, "stream sent");
+  const uint64_t last_sample = tb.last_beat_time;
+  check(tb, tb.frames_done() == 2, "frame 2 still running after its last input sample");
+
+  // Time frame 2 from its last input sample
+  tb.run_until(watched([&] { return tb.frames_done() >= 3; }), 20000000, "frame 2 summary");
+  const uint64_t summary = tb.last_summary_time;
+  tb.run_until([&] { return tb.irq(); }, 100000, "interrupt");
+  const uint64_t interrupt = tb.now();
+  drain_ring(tb);
+  ring_totals(tb);
+
+  // Check the velocity fields of all three frames against the rules
+  const auto expect = velocity_expectations(tb, scene, 3);
+  for (uint32_t k = 0; k < 3; k++) {
+    check(tb, frame_vel(tb, k) == expect[k].on,
+          "frame " + std::to_string(k) + " admitted with the feature " + (expect[k].on ? "on" : "off"));
+    check_velocity_fields(tb, scene, k, expect[k]);
+  }
+  check(tb, !expect[0].on && expect[1].on && !expect[1].usable && expect[2].on && expect[2].usable,
+        "frame 1 finds no kept map after frame 0, frame 2 uses the map of frame 1");
+
+  // Match every cell of the scene to the record of frame 2 in it
+  const VelocityFrame entries = velocity_frame(tb, 2);
+  std::map<std::pair<uint32_t, uint32_t>, const std::array<uint32_t, 8> *> by_cell;
+  for (const auto &words : entries.records) by_cell[{record_range(words), record_doppler(words)}] = &words;
+  VelocityTally tally;
+  for (const auto &words : entries.records) {
+    const VelocityFields fields = record_velocity(words.data());
+    tally.records++;
+    tally.resolved += fields.resolved;
+    tally.weak += fields.weak;
+    tally.rotated += fields.resolved && fields.k != 0;
+    tally.no_candidate += !fields.resolved && !fields.weak;
+    if (fields.resolved) {
+      tally.k_low = std::min(tally.k_low, fields.k);
+      tally.k_high = std::max(tally.k_high, fields.k);
+    }
+  }
+  for (const VelocityTarget &target : scene.velocity) {
+    if (target.frame != 2) continue;
+    tally.targets++;
+    const int32_t big_d = static_cast<int32_t>(std::lround(target.doppler));
+    const auto found = by_cell.find({static_cast<uint32_t>(std::lround(target.range)),
+                                     static_cast<uint32_t>(((big_d % 128) + 128) % 128)});
+    if (found == by_cell.end()) {
+      tally.missing++;
+      continue;
+    }
+    const auto &words = *found->second;
+    TargetOutcome outcome;
+    outcome.target = target;
+    outcome.found = true;
+    outcome.fields = record_velocity(words.data());
+    outcome.k_true = (big_d - outcome.fields.folded) / 128;
+    outcome.count = (words[1] >> 16) & 3;
+    outcome.failed = (record_flags(words) & 2) != 0;
+    outcome.az = words[2] & 0xFF;
+    outcome.az2 = (words[2] >> 16) & 0xFF;
+    if (outcome.fields.resolved && outcome.fields.k == outcome.k_true) {
+      tally.right++;
+      tally.az_checked += !outcome.failed;
+      tally.az_right += !outcome.failed && azimuth_right(outcome);
+    } else if (outcome.fields.resolved) {
+      tally.wrong++;
+    } else if (outcome.fields.weak) {
+      tally.weak_targets++;
+    } else {
+      tally.unresolved++;
+    }
+  }
+  report_velocity(tally);
+  const VelocitySummary flags = summary_velocity(entries.summary_words.data());
+  check(tb, flags.on && !flags.no_map, "frame 2 summary has flag 11 and not flag 12");
+  check(tb, tally.records == MRS_DET_MAX && 2 * tally.resolved > tally.records,
+        std::to_string(tally.resolved) + " of " + std::to_string(tally.records) +
+            " records of frame 2 resolved, most of them");
+  check(tb, tally.targets > 0 && 2 * tally.right > tally.targets,
+        std::to_string(tally.right) + " of " + std::to_string(tally.targets) +
+            " scene cells resolved with their own k, " + std::to_string(tally.wrong) +
+            " with another");
+
+  // Detection stages of the three frames
+  const uint32_t k_max = (scene_register(scene, 1, MRS_REG_VEL_CTRL, 0x0F00) >> 8) & 0xF;
+  const uint64_t dilation = uint64_t(scene_config(scene, 1)[MRS_CFG_N_RANGE]) * 128;
+  const uint64_t disambiguation = uint64_t(tally.records) * (2 * k_max + 1);
+  if (watch.starts.size() < 3 || watch.ends.size() < 3) {
+    tb.fail("detection stages of frames 0 to 2 not seen in STATUS");
+  } else {
+    uint64_t stage[3];
+    for (uint32_t k = 0; k < 3; k++) stage[k] = watch.ends[k] - watch.starts[k];
+    std::printf("detection stage: frame 0 (feature off) %" PRIu64 " cycles, frame 1 (no kept map) %" PRIu64
+                ", frame 2 %" PRIu64 "\n", stage[0], stage[1], stage[2]);
+    std::printf("detection stage: the two passes add %" PRId64 " cycles to frame 2, against %" PRIu64
+                " of disambiguation and %" PRIu64 " of dilation\n",
+                int64_t(stage[2]) - int64_t(stage[0]), disambiguation, dilation);
+    // Allow 16 cycles for the polling of STATUS at both edges of both stages
+    check(tb, stage[2] + 16 >= stage[0] + disambiguation + dilation,
+          "detection stage of frame 2 longer than that of frame 0 by both passes");
+  }
+
+  // Request cap and list overflow of frame 2
+  const uint32_t requests = mrs_model_frame_requests(tb.model(), 2);
+  const uint32_t *words = entries.summary_words.data();
+  std::printf("frame 2: detections %u, kept %u, dropped %u\n", words[1] >> 16, words[1] & 0x1FFF,
+              words[2] & 0xFFFF);
+  if (at_cap) {
+    uint32_t wanted = 0, capped = 0;
+    for (const auto &record : entries.records) {
+      wanted += ((record[1] >> 26) & 1) | ((record[1] >> 27) & 1);
+      capped += (record[1] >> 27) & 1;
+    }
+    const uint32_t cap = scene_config(scene, 1)[MRS_CFG_DML_REQ_CAP] & 0x1FFF;
+    std::printf("request cap %u: %u records wanted two targets, %u requested, %u refused by the cap\n",
+                cap, wanted, requests, capped);
+    check(tb, (words[1] >> 16) > MRS_DET_MAX && (words[1] & 0x1FFF) == MRS_DET_MAX,
+          "frame 2 list overflow with " + std::to_string(MRS_DET_MAX) + " detections kept");
+    check(tb, wanted > cap && requests == cap && capped == wanted - cap,
+          "more records wanted two targets than the cap allows, and the cap was reached");
+    check(tb, ((words[3] >> 16) & 0x60) == 0x60, "summary flags list overflow and request cap");
+  }
+
+  std::printf("latency: last input sample at cycle %" PRIu64 ", last record and summary at %" PRIu64
+              ", interrupt at %" PRIu64 "\n", last_sample, summary, interrupt);
+  std::printf("latency: %" PRIu64 " cycles to the interrupt (target 5,000,000), %zu records, "
+              "%u two-target requests, %u resolved\n", interrupt - last_sample, entries.records.size(),
+              requests, tally.resolved);
+  check(tb, summary - last_sample <= 5000000 && interrupt - last_sample <= 5000000,
+        "last record and interrupt within 5,000,000 cycles");
+  quiet_checks(tb);
+}
+
+void test_latency_vel(Testbench &tb, const Scene &scene) { latency_vel(tb, scene, false); }
+void test_latency_cap_vel(Testbench &tb, const Scene &scene) { latency_vel(tb, scene, true); }
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -2719,6 +2884,8 @@ int main(int argc, char **argv) {
       {"vel_switch", test_vel_switch},     {"vel_commit", test_vel_commit},
       {"vel_strong", test_vel_strong},     {"vel_alias", test_vel_alias},
       {"vel_overflow", test_vel_overflow}, {"resets_vel", test_resets_vel},
+      {"latency_vel", test_latency_vel},   {"latency_vel_bfp", test_latency_vel},
+      {"latency_cap_vel", test_latency_cap_vel},
   };
   if (test == "latency" || test == "latency_bfp" || test == "latency_ddm" || test == "latency_ddm_bfp" ||
       test == "latency_dmle" || test == "latency_dmle_bfp" || test == "latency_dmle_ddm") {

@@ -309,3 +309,18 @@ $(TOP_GATE_SCENES:%=top-rtl-%): top-rtl-%: top-build $(TOP_SCENES)/%/scene.txt
 	  grep -E "ERROR|FAIL" $$log | head -20; sed -n '/^entry fields/,$$p' $$log; \
 	  echo "top-rtl-$*: FAILED (log in $$log)"; exit 1; \
 	fi
+
+# Full-size latency runs with velocity disambiguation on, outside CI. Frame 0
+# has the feature off, frame 1 keeps its map, and frame 2, which repeats the
+# cube of frame 0, is measured
+.PHONY: top-latency_vel latency-vel top-latency_vel_bfp latency-vel-bfp
+.PHONY: top-latency_cap_vel latency-cap-vel
+
+top-latency_vel latency-vel: top-build $(TOP_SCENES)/latency_vel/scene.txt
+	$(call top_run,latency_vel,latency_vel,+watchdog=2000000 +progress=1000000)
+
+top-latency_vel_bfp latency-vel-bfp: top-build $(TOP_SCENES)/latency_vel_bfp/scene.txt
+	$(call top_run,latency_vel_bfp,latency_vel_bfp,+watchdog=2000000 +progress=1000000)
+
+top-latency_cap_vel latency-cap-vel: top-build $(TOP_SCENES)/latency_cap_vel/scene.txt
+	$(call top_run,latency_cap_vel,latency_cap_vel,+watchdog=2000000 +progress=1000000)
