@@ -2691,6 +2691,7 @@ void latency_vel(Testbench &tb, const Scene &scene, bool at_cap) {
   stream_frame(tb, scene, 2);
   tb.run_until(watched([&] { return tb.frames_done() >= 2; }), 40000000, "frames 0 and 1");
   tb.apb_write(MRS_REG_IRQ_STATUS, 1u << MRS_IRQ_FRAME_DONE, 0);
+  tb.run(4);
   check(tb, !tb.irq(), "frame-done interrupt of frames 0 and 1 cleared");
   tb.run_until(watched([&] { return tb.stream_idle(); }), 40000000, "stream sent");
   const uint64_t last_sample = tb.last_beat_time;
