@@ -10,7 +10,7 @@ GATE_MACROS       := $(RAM_MACROS:%=rtl/common/%.sv)
 GATE_JOBS         ?= $(TOP_JOBS)
 GATE_SEED         ?= $(SEED)
 GATE_TEST         ?= frames
-GATE_SCENES       ?= gate gate_bfp gate_ddm gate_dmle
+GATE_SCENES       ?= gate gate_bfp gate_ddm gate_dmle gate_vel
 GATE_ARGS         ?= +cube_check=1
 GATE_ARGS_gate_bfp ?= +random_fill=1
 GATE_ARGS_gate_dmle ?= +el_pairs=1
