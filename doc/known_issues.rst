@@ -151,6 +151,49 @@ changed by these results. None of these issues corrupts data or hangs the block.
      - dml2 ends layout with 8.7 ps and dmle with 9.3 ps of hold slack at the
        fast corner, below the 10 ps that hold repair aims for, on the path from
        a lane's dot-product sum to its pair-fit register.
+   * - Velocity candidate test and a low CFAR noise estimate
+     - A hypothesis is a candidate when its kept-map entry exceeds the
+       detection's CFAR noise estimate by ``VEL_CAND``. With few chirp loops
+       (``N_l`` of 16) and a CA window whose Doppler training cells lie in the
+       target's main lobe, the estimate sits about 6 dB under the peak, and in
+       a first top-level scene with the default ``VEL_CAND`` 12 of 63 targets
+       were resolved with a wrong k. The committed scenes use the OS mode, and
+       the interface specification tells you to. The figures of ``vel-wrap``
+       and ``vel-strong`` use full-size frames, where the estimate is near the
+       floor.
+   * - Wrong wrap counts next to a stronger target
+     - A target 10 dB stronger in the same range bin has a range main lobe of
+       about two bins, and its edge can match the weaker target's level at a
+       wrong hypothesis's cell by more than ``VEL_WEAK``. ``make vel-strong``
+       gives 0.95% of 2,000 weaker targets resolved with a wrong k, against at
+       most 1%, so there is little margin. A larger ``VEL_WEAK`` was not tried.
+   * - Kept-map tag clearing seen at the ports
+     - An aborted frame or a frame with the feature off clears the tag, but
+       because a map is used only by the frame numbered one after it, the
+       clearing changes a record only after a 16-bit frame-number wrap. The
+       top-level tests therefore cannot show it, and ``test-vel`` checks it
+       through the unit's own link, as does the unit's proof.
+   * - Scope of the velocity proofs
+     - ``make formal`` proves the velocity unit's control (one result per
+       request at its due cycle, no kept-map read during the dilation pass,
+       the tag) with its RAMs and multipliers left free, at K of 1 to 15 and
+       maps of 2 or 4 rows. The arithmetic is checked by ``test-vel`` and
+       ``vel-model-check``. The CFAR proof runs with the feature off, so the
+       CFAR passes of the feature are checked by simulation and assertions
+       only.
+   * - Element buffer credit in rotation frames
+     - With the velocity rotation on, snapshot fetch uses 15 of the 16 credits
+       of its element buffers in steady state to keep one element per cycle,
+       so a further pipeline stage in that path would lower the rate.
+   * - Phase-step rounding in the rotation
+     - The rotation multiplies the 24-bit phase step by 128 k, so its rounding
+       grows to about 3.6e-4 rad at k of 15 against the ideal k t / N_tx
+       turns (about 8 LSB at full scale). The DML figures of ``vel-dml-single``
+       and ``vel-dml-pair`` include it.
+   * - Dilation pass bank enables
+     - During the dilation pass CFAR enables every map bank within the
+       window's reach (up to 23 of 32) each cycle, though only the centre row
+       is used, which costs power for N_r x 128 cycles per frame.
    * - CI run time
      - ``.ci/run`` took 4,473 s on an eight-core machine with an empty HOME
        (commit 874a81c), against the half-hour aim, while full-size latency
