@@ -4,27 +4,38 @@ SBY              ?= sby
 FORMAL_BUILD     := build/formal
 FORMAL_SMALL_PKG := $(FORMAL_BUILD)/small/mrs_pkg.sv
 
-# Harness and task of each proof, run one after another
+# Harness and task of each proof
 FORMAL_JOBS := fifo:depth1 fifo:depth3 fifo:depth4 fifo:depth16 \
                div:n8_d4_q4 div:n10_d6_q4 div:n6_d6_q6 \
                snap:full guard:prove ring:prove select:prove cfar:bmc bfp:prove \
                pick:m4 row:prove esched:prove counter:prove counter:bmc
 
+# Jobs at once, and seconds before a job fails. A prove job runs its base case
+# and induction step side by side, so it can take two cores
+FORMAL_PARALLEL ?= 2
+FORMAL_TIMEOUT  ?= 900
+
+# Measured jobs, longest first. Jobs not in the list start first
+FORMAL_LONGEST := bfp:prove pick:m4 select:prove cfar:bmc ring:prove snap:full row:prove \
+                  esched:prove div:n6_d6_q6 guard:prove div:n10_d6_q4 div:n8_d4_q4 \
+                  fifo:depth16 fifo:depth4 fifo:depth3 fifo:depth1 counter:prove counter:bmc
+FORMAL_ORDER   := $(filter-out $(FORMAL_LONGEST),$(FORMAL_JOBS)) $(filter $(FORMAL_JOBS),$(FORMAL_LONGEST))
+
 .PHONY: formal formal-row formal-esched
 
 formal: $(FORMAL_SMALL_PKG)
-	@echo "== formal: $(words $(FORMAL_JOBS)) jobs"
-	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) $(FORMAL_JOBS)
+	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) \
+	  --jobs $(FORMAL_PARALLEL) --timeout $(FORMAL_TIMEOUT) $(FORMAL_ORDER)
 
 # Row exponent proof alone
 formal-row:
 	@echo "== formal: row exponent proof"
-	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) row:prove
+	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) --timeout $(FORMAL_TIMEOUT) row:prove
 
 # Elevation pair schedule proof alone
 formal-esched:
 	@echo "== formal: elevation pair schedule proof"
-	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) esched:prove
+	$(PYTHON) dv/formal/prove.py --build $(FORMAL_BUILD) --sby $(SBY) --timeout $(FORMAL_TIMEOUT) esched:prove
 
 formal-sim: $(FORMAL_SMALL_PKG)
 

@@ -2,11 +2,28 @@
 # Formal proof runner
 
 import argparse
+import os
 import re
+import shutil
+import signal
 import subprocess
 import sys
 import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
+
+
+# Sessions of the jobs that are running, stopped when the runner is stopped
+RUNNING = set()
+
+
+def stop(signum, frame):
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
 
 
 def task_options(sby_path, task):
@@ -41,40 +58,72 @@ def bound_text(mode, depth, status):
     return f"bounded, depth {depth}"
 
 
+def run_job(job, build, sby, timeout):
+    """Run one harness:task in a work folder of its own and return its row."""
+    name, _, task = job.partition(":")
+    sby_file = Path("dv/formal") / name / f"{name}.sby"
+    work = build / f"{name}_{task}"
+    start = time.monotonic()
+    if not task or not sby_file.exists():
+        return name, task, "ERROR", f"no task {job} ({sby_file} missing or no task named)", 0.0
+    mode, depth = task_options(sby_file, task)
+
+    # Run sby in a session of its own, so that a time-out also stops its solvers
+    shutil.rmtree(work, ignore_errors=True)
+    status = "ERROR"
+    try:
+        with open(build / f"{name}_{task}.log", "w") as log:
+            process = subprocess.Popen([sby, "-f", "-d", str(work), str(sby_file), task],
+                                       stdout=log, stderr=subprocess.STDOUT,
+                                       start_new_session=True)
+            RUNNING.add(process.pid)
+            try:
+                process.wait(timeout=timeout)
+            except subprocess.TimeoutExpired:
+                os.killpg(process.pid, signal.SIGKILL)
+                process.wait()
+                status = "TIMEOUT"
+            finally:
+                RUNNING.discard(process.pid)
+    except OSError as error:
+        return name, task, "ERROR", f"cannot run {sby}: {error}", time.monotonic() - start
+    if status != "TIMEOUT":
+        status_file = work / "status"
+        words = status_file.read_text().split() if status_file.exists() else []
+        status = words[0] if words else "ERROR"
+        if status == "PASS" and process.returncode != 0:
+            status = "ERROR"
+    return name, task, status, bound_text(mode, depth, status), time.monotonic() - start
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Run SymbiYosys jobs one after another")
+    parser = argparse.ArgumentParser(description="Run SymbiYosys jobs side by side")
     parser.add_argument("--build", required=True, help="folder for the proof work")
     parser.add_argument("--sby", default="sby")
-    parser.add_argument("jobs", nargs="+", help="harness:task")
+    parser.add_argument("--jobs", type=int, default=1, help="jobs at once")
+    parser.add_argument("--timeout", type=int, default=1200,
+                        help="seconds for one job, after which it fails")
+    parser.add_argument("tasks", nargs="+", metavar="harness:task")
     args = parser.parse_args()
 
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
-    rows = []
+    signal.signal(signal.SIGINT, stop)
+    signal.signal(signal.SIGTERM, stop)
+    print(f"== formal: {len(args.tasks)} jobs, {args.jobs} at once", flush=True)
 
-    # Run each job in a work folder of its own
-    for job in args.jobs:
-        name, task = job.split(":")
-        sby_file = Path("dv/formal") / name / f"{name}.sby"
-        work = build / f"{name}_{task}"
-        mode, depth = task_options(sby_file, task)
-        print(f"== formal: {name} {task} ({mode}, depth {depth})", flush=True)
-        start = time.monotonic()
-        try:
-            with open(build / f"{name}_{task}.log", "w") as log:
-                subprocess.run([args.sby, "-f", "-d", str(work), str(sby_file), task],
-                               stdout=log, stderr=subprocess.STDOUT, check=False)
-            status_file = work / "status"
-            status = status_file.read_text().split()[0] if status_file.exists() else "ERROR"
-        except OSError as error:
-            print(f"formal: cannot run {args.sby}: {error}")
-            status = "ERROR"
-        seconds = time.monotonic() - start
-        result = bound_text(mode, depth, status)
-        print(f"   {status}, {result}, {seconds:.0f} s", flush=True)
-        if status != "PASS":
-            print(f"   see {work}/logfile.txt")
-        rows.append((name, task, status, result, seconds))
+    # Start the jobs in the order given and print each result as it ends
+    rows = [None] * len(args.tasks)
+    with ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
+        futures = {pool.submit(run_job, job, build, args.sby, args.timeout): index
+                   for index, job in enumerate(args.tasks)}
+        for future in as_completed(futures):
+            name, task, status, result, seconds = future.result()
+            rows[futures[future]] = (name, task, status, result, seconds)
+            print(f"formal: {name} {task}: {status}, {result}, {seconds:.0f} s", flush=True)
+            logfile = build / f"{name}_{task}" / "logfile.txt"
+            if status != "PASS" and logfile.exists():
+                print(f"formal: {name} {task}: see {logfile}", flush=True)
 
     # Summary table
     width = max(len(f"{n} {t}") for n, t, *_ in rows)
@@ -87,11 +136,8 @@ def main():
     print(summary, end="")
 
     failed = [r for r in rows if r[2] != "PASS"]
-    if failed:
-        print(f"== formal: {len(failed)} of {len(rows)} jobs did not pass")
-        return 1
-    print(f"== formal: all {len(rows)} jobs passed")
-    return 0
+    print(f"formal: {len(rows) - len(failed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":
