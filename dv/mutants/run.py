@@ -2,13 +2,41 @@
 """Apply each mutant of the table to a copy of the project and run its test."""
 
 import argparse
+import os
+import re
 import shutil
+import signal
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
+
+# Mean seconds of one row of each test, lint, build and run together, measured
+# as processor time. Rows start longest first, and a test that is not listed
+# starts before all of them, because its length is not known yet
+TEST_SECONDS = {
+    "test-dml": 220, "test-ctrl": 210, "test-doppler": 140, "test-range_fft": 115,
+    "test-snap": 85, "test-mem": 80, "test-dmle": 60, "test-cfar": 55,
+    "test-bf": 50, "test-ingest": 40, "formal-row": 30,
+}
+
+# Sessions of the tests that are running, stopped when the runner is stopped
+RUNNING = set()
+
+# Messages of the simulator's compiler and of the C++ compiler that end a build
+BUILD_ERROR = re.compile(r"^%Error: Exiting due to \d+ (error|warning)|^\S+:\d+:\d+: (fatal )?error:", re.M)
+
+
+def stop(signum, frame):
+    for pid in list(RUNNING):
+        try:
+            os.killpg(pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+    os._exit(128 + signum)
 
 
 def load(table):
@@ -18,6 +46,12 @@ def load(table):
 
 
 def run_one(row, work, timeout):
+    start = time.monotonic()
+    status, tail = try_one(row, work, timeout)
+    return row, status, tail, time.monotonic() - start
+
+
+def try_one(row, work, timeout):
     copy = work / row["id"]
     if copy.exists():
         shutil.rmtree(copy)
@@ -28,32 +62,44 @@ def run_one(row, work, timeout):
     lines = path.read_text().splitlines(keepends=True)
     index = int(row["line"]) - 1
     if index >= len(lines) or lines[index].strip() != row["old"]:
-        return row, "line-gone", ""
+        return "line-gone", ""
     indent = lines[index][:len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] + "\n"
     path.write_text("".join(lines))
 
     # Check that the mutant builds: it must pass the project's lint, as a change must to land
-    unit = row["unit"]
     lint = subprocess.run(["make", "lint"], cwd=copy, capture_output=True, text=True)
     if lint.returncode != 0:
-        return row, "no-build", (lint.stdout + lint.stderr)[-400:]
+        return "no-build", (lint.stdout + lint.stderr)[-400:]
 
     # Run the named test; a failure kills the mutant. The output goes to a file,
-    # because a mutant can make a test print without end.
+    # because a mutant can make a test print without end. The test runs in a
+    # session of its own, so that a time-out stops everything it started
     log = copy / "test.log"
-    try:
-        with log.open("wb") as sink:
-            test = subprocess.run(["make", row["test"], f"BUILD={copy / 'build'}", "JOBS=2"],
-                                  cwd=copy, stdout=sink, stderr=subprocess.STDOUT,
-                                  timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return row, "timeout", ""
-    status = "killed" if test.returncode != 0 else "survived"
+    with log.open("wb") as sink:
+        test = subprocess.Popen(["make", row["test"], f"BUILD={copy / 'build'}", "JOBS=2"],
+                                cwd=copy, stdout=sink, stderr=subprocess.STDOUT,
+                                start_new_session=True)
+        RUNNING.add(test.pid)
+        try:
+            test.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            os.killpg(test.pid, signal.SIGKILL)
+            test.wait()
+            return "timeout", ""
+        finally:
+            RUNNING.discard(test.pid)
     with log.open("rb") as source:
         source.seek(max(0, log.stat().st_size - 400))
         tail = source.read().decode(errors="replace")
-    return row, status, tail
+    if test.returncode == 0:
+        return "survived", tail
+
+    # A test build that fails is no kill, although the test's make fails with it
+    with log.open("rb") as source:
+        if BUILD_ERROR.search(source.read().decode(errors="replace")):
+            return "no-build", tail
+    return "killed", tail
 
 
 def main():
@@ -77,21 +123,31 @@ def main():
                 waived[mutant] = reason
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
-    print(f"mutants: running {len(rows)} rows with {args.jobs} jobs")
+    signal.signal(signal.SIGINT, stop)
+    signal.signal(signal.SIGTERM, stop)
+    print(f"mutants: running {len(rows)} rows with {args.jobs} jobs", flush=True)
 
+    # Longest tests first, and each row reported as it ends
+    order = sorted(rows, key=lambda row: -TEST_SECONDS.get(row["test"], 10 ** 6))
     failures = 0
+    start = time.monotonic()
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, status, tail in pool.map(lambda r: run_one(r, work, args.timeout), rows):
+        futures = [pool.submit(run_one, row, work, args.timeout) for row in order]
+        for future in as_completed(futures):
+            row, status, tail, seconds = future.result()
             verdict = status
             if status == "survived" and row["id"] in waived:
                 verdict = "survived-waived"
-            print(f"{row['id']} {row['unit']:10s} {row['file']}:{row['line']} {verdict}", flush=True)
+            print(f"{row['id']} {row['unit']:10s} {row['file']}:{row['line']} {verdict} "
+                  f"({row['test']}, {seconds:.0f} s)", flush=True)
             if verdict not in ("killed", "survived-waived"):
                 failures += 1
                 if tail:
                     print("    " + tail.replace("\n", "\n    "))
-    print(f"mutants: {len(rows) - failures} of {len(rows)} killed or waived")
-    return 1 if failures else 0
+    print(f"mutants: {len(rows) - failures} of {len(rows)} killed or waived "
+          f"in {time.monotonic() - start:.0f} s")
+    print(f"mutants: {len(rows) - failures} passed, {failures} failed")
+    return 1 if failures or not rows else 0
 
 
 if __name__ == "__main__":
