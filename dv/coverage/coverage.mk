@@ -24,31 +24,61 @@ COV_TOP_OBJ  := $(COV_BUILD)/top/obj
 COV_TOP_SIM  := $(COV_TOP_OBJ)/mrs_top_tb
 COV_TOP_SRC  := $(TOP_HARNESS_SRC) $(TOP_MODEL_SRC)
 
-.PHONY: coverage coverage-run coverage-report coverage-top-build
-.PHONY: $(addprefix cov-unit-,$(COV_UNITS)) $(addprefix cov-top-,$(COV_TOP_TESTS))
-.PHONY: $(addprefix cov-plain-,$(COV_PLAIN))
+COV_JOBS_ALL := $(addprefix cov-top-,$(COV_TOP_TESTS)) $(addprefix cov-unit-,$(COV_UNITS)) \
+                $(addprefix cov-plain-,$(COV_PLAIN))
+COV_PASSED   := $(COV_BUILD)/passed
+COV_KNOWN    := $(COV_BUILD)/known
 
-# Every test runs once, in parallel, and the report decides
+# Measured jobs, longest first. The tests spend nearly all their time in the
+# RTL, and a long one that starts late sets the end of the run. Jobs that are
+# not listed, such as new tests, start after the longest ones, because their
+# length is not known yet
+COV_LONGEST := top-ddm_geometry top-resets top-bfp_geometry top-bfp_errors top-ddm_errors \
+               top-dmle_errors top-dmle_frames top-dmle_lengths
+COV_SHORTER := top-resets_ddm top-geometry top-resets_bfp top-resets_dmle unit-ctrl top-errors \
+               top-frames top-ring_full top-dmle_switch top-late_config top-aborts \
+               top-ddm_late_commit top-bfp_switch unit-doppler top-stall unit-pcw top-ddm_switch \
+               unit-range_fft unit-dml unit-mem unit-chain unit-dmle unit-snap unit-bfp unit-cfar \
+               unit-ingest unit-bf plain-top-model plain-dmle-model-check
+COV_LISTED  := $(addprefix cov-,$(COV_LONGEST) $(COV_SHORTER))
+COV_ORDER   := $(filter $(COV_JOBS_ALL),$(addprefix cov-,$(COV_LONGEST))) \
+               $(filter-out $(COV_LISTED),$(COV_JOBS_ALL)) \
+               $(filter $(COV_JOBS_ALL),$(addprefix cov-,$(COV_SHORTER)))
+
+# Scenes and model libraries that the jobs share, made once before any job starts
+COV_SCENES  := $(sort $(foreach test,$(COV_TOP_TESTS),\
+                 $(TOP_SCENES)/$(or $(TOP_SCENE_$(test)),$(test))/scene.txt))
+COV_MODEL   := $(COV_BUILD)/units/top/libmrs_model.so
+
+.PHONY: coverage coverage-prepare coverage-run coverage-report coverage-top-build $(COV_JOBS_ALL)
+
+# Every test runs once, in parallel, and the report decides. A job counts as
+# passed only when it leaves its mark, so a job that never ran counts as failed
 coverage:
 	@echo "== coverage: units $(COV_UNITS), top-level tests $(or $(COV_TOP_TESTS),none), $(COV_JOBS) jobs"
-	@rm -rf $(COV_DATA) $(COV_FAILED) $(COV_BUILD)/units
-	@mkdir -p $(COV_DATA)
+	@rm -rf $(COV_DATA) $(COV_FAILED) $(COV_PASSED) $(COV_KNOWN) $(COV_BUILD)/units
+	@mkdir -p $(COV_DATA) $(COV_PASSED) $(COV_KNOWN)
 	@start=$$(date +%s); \
-	$(if $(COV_TOP_TESTS),$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-top-build || \
-	  echo "coverage-top-build" >> $(COV_FAILED);) \
+	$(MAKE) --no-print-directory -j $(COV_JOBS) coverage-prepare || echo "coverage-prepare" >> $(COV_FAILED); \
+	echo "== coverage: builds, scenes and models ready in $$(( $$(date +%s) - start )) s"; \
 	$(MAKE) --no-print-directory -k -j $(COV_JOBS) -O coverage-run || echo "coverage-run" >> $(COV_FAILED); \
-	jobs=$(words $(COV_TOP_TESTS) $(COV_UNITS) $(COV_PLAIN)); \
-	failed=$$(cat $(COV_FAILED) 2>/dev/null | wc -l); \
 	echo "== coverage: tests done in $$(( $$(date +%s) - start )) s"; \
-	echo "coverage: $$((jobs - failed)) passed, $$failed failed"
-	@$(MAKE) --no-print-directory coverage-report
+	report=passed; $(MAKE) --no-print-directory coverage-report || report=failed; \
+	jobs=$(words $(COV_JOBS_ALL)); passed=$$(ls $(COV_PASSED) | wc -l); known=$$(ls $(COV_KNOWN) | wc -l); \
+	if [ $$report = passed ]; then passed=$$((passed + 1)); fi; \
+	if [ $$known -gt 0 ]; then echo "coverage: $$known known failures, not counted"; fi; \
+	echo "coverage: $$passed passed, $$((jobs + 1 - known - passed)) failed"; \
+	test $$report = passed && test $$((passed + known)) -eq $$((jobs + 1))
 
-# The top-level build runs first and alone, because its compile spreads over
-# every slot, and its tests come first in the list. Make starts a target whose
-# prerequisite another job is still building only after it has started every
-# other target of the list, so the tests would otherwise wait for the units.
-coverage-run: $(addprefix cov-top-,$(COV_TOP_TESTS)) $(addprefix cov-unit-,$(COV_UNITS)) \
-              $(addprefix cov-plain-,$(COV_PLAIN))
+coverage-prepare: $(if $(COV_TOP_TESTS),$(COV_TOP_SIM) $(COV_SCENES)) $(COV_MODEL) \
+                  $(if $(COV_PLAIN),$(TOP_BUILD)/libmrs_model.so)
+
+# Reference model for the unit tests, which would otherwise each build it in
+# the same folder at the same time
+$(COV_MODEL): $(TOP_MODEL_SRC) $(TOP_HEADERS)
+	@$(MAKE) --no-print-directory BUILD=$(COV_BUILD)/units $@
+
+coverage-run: $(COV_ORDER)
 
 # One unit test rebuilt with coverage in a folder of its own. A failure is noted
 # and the other tests go on
@@ -61,10 +91,10 @@ $(addprefix cov-unit-,$(COV_UNITS)): cov-unit-%:
 	     VL_SIM='$(COV_SIM) $(COV_BUILD)/units/bind_$*.sv' \
 	     VL_RUN='$(VL_RUN) +verilator+coverage+file+$(CURDIR)/$(COV_DATA)/$*.dat' \
 	     >$(COV_BUILD)/units/$*.log 2>&1; then \
-	  echo "test-$*: passed in $$(( $$(date +%s) - start )) s"; \
+	  echo "test-$*: passed in $$(( $$(date +%s) - start )) s"; touch $(COV_PASSED)/$@; \
 	else \
 	  tail -30 $(COV_BUILD)/units/$*.log; \
-	  echo "test-$*: FAILED under coverage (log in $(COV_BUILD)/units/$*.log)"; \
+	  echo "test-$*: FAILED under coverage in $$(( $$(date +%s) - start )) s (log in $(COV_BUILD)/units/$*.log)"; \
 	  echo "test-$*" >> $(COV_FAILED); \
 	fi
 
@@ -101,18 +131,24 @@ $(addprefix cov-top-,$(COV_TOP_TESTS)): cov-top-%: $(COV_TOP_SIM)
 	if $(COV_TOP_SIM) +test=$* +scene=$(TOP_SCENES)/$(or $(TOP_SCENE_$*),$*) $(TOP_RUN_FLAGS) \
 	     $(TOP_ARGS_$*) +coverage=$(CURDIR)/$(COV_DATA)/top_$*.dat >$(COV_BUILD)/top/$*.log 2>&1; then \
 	  tail -1 $(COV_BUILD)/top/$*.log; echo "top-$*: passed in $$(( $$(date +%s) - start )) s"; \
+	  touch $(COV_PASSED)/$@; \
 	elif echo " $(TOP_KNOWN_FAIL) " | grep -q " $* "; then \
 	  grep -E "ERROR|FAIL" $(COV_BUILD)/top/$*.log | head -10; \
-	  echo "top-$*: failed, listed as a known issue"; \
+	  echo "top-$*: failed, listed as a known issue"; touch $(COV_KNOWN)/$@; \
 	else \
 	  grep -E "ERROR|FAIL" $(COV_BUILD)/top/$*.log | head -20; \
-	  echo "top-$*: FAILED under coverage (log in $(COV_BUILD)/top/$*.log)"; \
+	  echo "top-$*: FAILED under coverage in $$(( $$(date +%s) - start )) s (log in $(COV_BUILD)/top/$*.log)"; \
 	  echo "top-$*" >> $(COV_FAILED); \
 	fi
 
 # Tests of "make test" that measure no RTL, such as the model checks
 $(addprefix cov-plain-,$(COV_PLAIN)): cov-plain-%:
-	@if $(MAKE) --no-print-directory $*; then :; else echo "$*" >> $(COV_FAILED); fi
+	@start=$$(date +%s); \
+	if $(MAKE) --no-print-directory $*; then \
+	  echo "$*: passed in $$(( $$(date +%s) - start )) s"; touch $(COV_PASSED)/$@; \
+	else \
+	  echo "$*: FAILED in $$(( $$(date +%s) - start )) s"; echo "$*" >> $(COV_FAILED); \
+	fi
 
 # Merge every data file and judge the figures and cover points
 coverage-report:
