@@ -41,7 +41,7 @@ help:
 	@echo "formal proofs of the shared blocks and units"
 	@echo "coverage  the tests once more with line, branch and cover-point coverage"
 	@echo "mutants  deliberate test bugs against their tests"
-	@echo "ci     lint, coverage, elab, formal and mutants"
+	@echo "ci     lint, coverage, elab, formal and mutants side by side, logs in $(BUILD)/ci"
 
 # Verilator and slang need a definition of every module, so lint reads the
 # macro models for their ports, although the shipped list leaves them out
@@ -84,16 +84,65 @@ top: $(TOP_TESTS)
 test: unit top
 	@echo "== test: all passed"
 
-# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy
-MUTANT_JOBS ?= 4
+# Deliberate test bugs from dv/mutants/mutants.tsv, each applied to a copy. The
+# time limit only catches a test that hangs. It is set well above the longest
+# row, because in CI the rows share the cores with the other stages
+MUTANT_JOBS    ?= 4
+MUTANT_TIMEOUT ?= 1800
 
 mutants:
 	@echo "== mutants: each row applied to a copy and run against its test"
-	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS)
+	$(PYTHON) dv/mutants/run.py --jobs $(MUTANT_JOBS) --timeout $(MUTANT_TIMEOUT)
 
-# Everything that CI runs
-ci: lint coverage elab formal mutants
-	@echo "== ci: all passed"
+# Everything that CI runs. The stages share no build and run side by side, each
+# with its output also in $(BUILD)/ci. Coverage, formal and mutants close on a
+# count of their checks and fail without one. Lint and elab count as one check each
+CI_STAGES  := lint coverage elab formal mutants
+CI_COUNTED := coverage formal mutants
+CI_LOGS    := $(BUILD)/ci
+
+# Shares of the cores. Coverage holds the longest tests and gets a slot for every
+# core, and the mutant rows and proofs take what it leaves
+CI_SHARES := COV_JOBS=$(JOBS) \
+             MUTANT_JOBS=$(shell echo $$(( (3 * $(JOBS) + 3) / 4 ))) \
+             FORMAL_PARALLEL=$(shell echo $$(( ($(JOBS) + 3) / 4 )))
+
+.PHONY: $(addprefix ci-,$(CI_STAGES))
+
+ci:
+	@rm -rf $(CI_LOGS)
+	@mkdir -p $(CI_LOGS)
+	@echo "== ci: $(CI_STAGES) side by side on $(JOBS) cores ($(CI_SHARES))"
+	@start=$$(date +%s); \
+	$(MAKE) --no-print-directory -k -j $(words $(CI_STAGES)) $(addprefix ci-,$(CI_STAGES)) $(CI_SHARES); \
+	echo "== ci: stages done in $$(( $$(date +%s) - start )) s"; \
+	printf '%-10s %-7s %6s %7s %7s\n' stage result time passed failed; \
+	passed=0; failed=0; \
+	for stage in $(CI_STAGES); do \
+	  set -- $$(cat $(CI_LOGS)/$$stage.result 2>/dev/null || echo FAILED - 0 1); \
+	  printf '%-10s %-7s %5ss %7s %7s\n' $$stage $$1 $$2 $$3 $$4; \
+	  passed=$$((passed + $$3)); failed=$$((failed + $$4)); \
+	done; \
+	echo "$$passed passed, $$failed failed" > $(CI_LOGS)/total.txt; \
+	echo "ci: $$passed passed, $$failed failed"; \
+	test $$failed -eq 0
+
+# One stage with its output shown and kept in its log. A stage that fails with
+# no failed check in its count adds one, so that the failure is counted
+$(addprefix ci-,$(CI_STAGES)): SHELL := /bin/bash
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	@set -o pipefail; start=$$(date +%s); result=passed; \
+	$(MAKE) --no-print-directory $* 2>&1 | tee $(CI_LOGS)/$*.log || result=FAILED; \
+	$(if $(filter $*,$(CI_COUNTED)),\
+	count=$$(grep -E '^$*: [0-9]+ passed, [0-9]+ failed$$' $(CI_LOGS)/$*.log | tail -1),\
+	count="$*: $$([ $$result = passed ] && echo 1 || echo 0) passed, 0 failed"); \
+	passed=$$(echo "$$count" | awk '{print $$2 + 0}'); failed=$$(echo "$$count" | awk '{print $$4 + 0}'); \
+	if [ -z "$$count" ] || [ $$failed -gt 0 ]; then result=FAILED; fi; \
+	if [ $$result = FAILED ] && [ $$failed -eq 0 ]; then failed=1; fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$result $$seconds $$passed $$failed" > $(CI_LOGS)/$*.result; \
+	echo "== ci: $* $$result in $$seconds s, $$passed passed, $$failed failed"; \
+	test $$result = passed
 
 clean:
 	rm -rf $(BUILD)
