@@ -73,7 +73,7 @@ include tools/tools.mk
 -include dv/unit/*/unit.mk
 -include dv/top/top.mk
 include dv/model/dmle.mk
--include dv/model/vel.mk
+include dv/model/vel.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
