@@ -101,11 +101,12 @@ CI_STAGES  := lint coverage elab formal mutants
 CI_COUNTED := coverage formal mutants
 CI_LOGS    := $(BUILD)/ci
 
-# Shares of the cores. Coverage holds the longest tests and gets a slot for every
-# core, and the mutant rows and proofs take what it leaves
-CI_SHARES := COV_JOBS=$(JOBS) \
-             MUTANT_JOBS=$(shell echo $$(( (3 * $(JOBS) + 3) / 4 ))) \
-             FORMAL_PARALLEL=$(shell echo $$(( ($(JOBS) + 3) / 4 )))
+# Shares of the cores. Coverage holds the longest tests and its top-level build,
+# so it gets a slot for every core at the normal priority. The mutant rows and
+# proofs run a step lower and take the cores that it leaves
+CI_SHARES     := COV_JOBS=$(JOBS) MUTANT_JOBS=$(JOBS) \
+                 FORMAL_PARALLEL=$(shell echo $$(( ($(JOBS) + 3) / 4 )))
+CI_BACKGROUND := formal mutants
 
 .PHONY: $(addprefix ci-,$(CI_STAGES))
 
@@ -132,7 +133,8 @@ ci:
 $(addprefix ci-,$(CI_STAGES)): SHELL := /bin/bash
 $(addprefix ci-,$(CI_STAGES)): ci-%:
 	@set -o pipefail; start=$$(date +%s); result=passed; \
-	$(MAKE) --no-print-directory $* 2>&1 | tee $(CI_LOGS)/$*.log || result=FAILED; \
+	$(if $(filter $*,$(CI_BACKGROUND)),nice -n 2) $(MAKE) --no-print-directory $* 2>&1 \
+	  | tee $(CI_LOGS)/$*.log || result=FAILED; \
 	$(if $(filter $*,$(CI_COUNTED)),\
 	count=$$(grep -E '^$*: [0-9]+ passed, [0-9]+ failed$$' $(CI_LOGS)/$*.log | tail -1),\
 	count="$*: $$([ $$result = passed ] && echo 1 || echo 0) passed, 0 failed"); \
