@@ -147,7 +147,7 @@ and `gate-xstart`.
 
 ## Layout
 
-The block has about 1,110,000 cells, so layout takes it unit by unit, every unit
+The block has about 1,170,000 cells, so layout takes it unit by unit, every unit
 at full size, from one configuration and one SDC file (`syn/layout/config.mk`
 and `syn/mrs_top.sdc`). Each unit is synthesized in its place inside `mrs_top`
 and laid out alone, with the block's port budgets on its ports. The range FFT
@@ -157,9 +157,13 @@ synthesized and timed by `make synth`. See `syn/layout/README.rst`.
 Every unit was laid out at full size by `make pnr UNIT=<unit>` and compared with
 its RTL by `make equiv UNIT=<unit>`. Every net is routed in every unit. Slack is
 in ps, at the slow (WC) and fast (BC) corners of ASAP7. The commit column names
-the commit that was laid out. Between each of those commits and the release, no
-logic of the unit, the package, the interfaces or the shared blocks that it uses
-changed.
+the commit that was laid out. The velocity disambiguation unit and the four
+units that it changed (cfar, snap, ctrl, pcw) were laid out for this release.
+The other eight were not laid out again: their RTL and the shared blocks they
+use have not changed since their commits, but the shared package has, because
+the frame context and the record and summary types gained the velocity fields,
+which those units do not read. `make synth` of the whole block covers them
+before layout.
 
 | Unit | Layout cells | RAM macros | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -167,14 +171,15 @@ changed.
 | dml1 | 216,173 | 16 | 0 | 68.2 | 32.0 | 213.6 | 11.5 | equivalent | a97c44d |
 | doppler | 202,070 | 98 | 0 | 89.6 | 34.0 | 594.0 | 10.5 | equivalent | 953e961 |
 | dmle | 176,179 | 8 | 0 | 138.1 | 21.9 | 548.9 | 9.3 | equivalent | a97c44d |
-| snap | 110,906 | 17 | 0 | 134.0 | 33.7 | 211.7 | 12.7 | equivalent | fba2c0b |
+| snap | 122,127 | 17 | 0 | 94.4 | 32.0 | 194.2 | 12.0 | equivalent | 127a18e |
 | range_fft | 88,447 | 77 | 0 | 213.8 | 35.6 | 603.2 | 17.1 | equivalent | 953e961 |
-| cfar | 50,006 | 144 | 0 | 104.0 | 39.7 | 502.3 | 12.6 | equivalent | 953e961 |
+| cfar | 52,021 | 152 | 0 | 110.4 | 34.9 | 517.2 | 13.9 | equivalent | 127a18e |
 | bf | 33,410 | 1 | 0 | 139.9 | 43.4 | 670.5 | 13.0 | equivalent | fba2c0b |
 | mem | 34,253 | 0 | 0 | 147.5 | 46.2 | 214.1 | 23.9 | equivalent | 953e961 |
 | ingest | 16,344 | 2 | 0 | 154.2 | 39.2 | 233.3 | 11.0 | equivalent | e9fafae |
-| ctrl | 9,852 | 0 | 0 | 187.0 | 42.0 | 239.1 | 26.8 | equivalent | 30e9047 |
-| pcw | 4,526 | 0 | 0 | 97.5 | 46.7 | 197.3 | 24.5 | equivalent | fba2c0b |
+| vel | 23,664 | 32 | 0 | 144.2 | 40.8 | 222.5 | 12.9 | equivalent | 127a18e |
+| ctrl | 11,295 | 0 | 0 | 206.1 | 46.8 | 250.9 | 25.9 | equivalent | ac16472 |
+| pcw | 4,746 | 0 | 0 | 101.5 | 46.1 | 198.8 | 24.6 | equivalent | ac16472 |
 
 ## Measured results
 
@@ -203,6 +208,11 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Elevation two-target decision and both indices, equal-power coherent pairs 0.7 elevation beamwidths apart at 20 dB, uniform relative phase, 2,000 trials (model) | 20-bit elements | at least 98% | 98.55% (8-element column, double precision decides two in 99.95%), 98.15% (6-element column, 99.55%) | `dmle-pair` |
 | The same through a 16-bit snapshot and after the BFP encode and decode (model) | 16-bit, BFP | at least 98% | 8-element column: 98.30% (16-bit), 95.25% (BFP), missed; 6-element column: 97.55% (16-bit), 93.45% (BFP), missed (see known issues) | `dmle-pair-bfp` |
 | The same in a DDM frame, M = 12, N_ddm = 11, 6-element column (model) | DDM, both | at least 98% | 98.00% (16-bit), 88.75% (BFP), missed; double precision decides two in 93.00% (see known issues) | `dmle-pair-ddm` |
+| Wrap count equal to the scene's, single targets at 10 dB per channel, K = 15, velocities over the whole span in both directions, range migration between frames, rho 0.9 / 1/0.9 and mu 0.004 / 0.0044 (even / odd frames, which keep the specification's rule) (model) | 16-bit | at least 99% of 2,000 | 100.00%, none unresolved or weak, no wrong k | `vel-wrap` |
+| The same through the BFP encode and decode (model) | BFP | at least 99% of 2,000 | 100.00%, none unresolved or weak, no wrong k | `vel-wrap-bfp` |
+| Wrong resolved wrap count with a second target 10 dB stronger at a random velocity in the same range bin (model) | 16-bit | at most 1% of 2,000 | 0.95% (weaker target resolved right in 83.40%, unresolved 2.80%, weak 1.90%, missed by CFAR in 257 trials; stronger target never wrong) | `vel-strong` |
+| DML1 argmax of single targets beyond the unambiguous span (k not zero) at 10 dB, feature on, against double-precision DML on the exactly compensated snapshot (model) | 16-bit | at least 99%, rest within one index | 99.90% of 2,000, none beyond one index (6.00% with the feature off) | `vel-dml-single` |
+| Two-target decision and both indices, coherent pairs 0.7 beamwidths apart at 20 dB beyond the span, feature on (model) | 16-bit | at least 98% of 2,000 | 99.55%, double precision decides two in 100% (5.75% with the feature off) | `vel-dml-pair` |
 | Demultiplexer cycles per detection, M = 12, memory latency 80 to 120 | DDM, both | at most 256 | 159 (TDM snapshots unchanged at 72) | `test-snap` |
 | Elevation DML cycles per detection, 24 computed detections back to back, no stalls | all | at most 256 | 256.0 | `test-dmle` |
 | Frame latency, full-size frame, 4,096 detections with 1,024 two-target, memory latency 80 to 120, range cube preloaded and the streamed frame cut to N_s = 2 | 16-bit | at most 5,000,000 cycles | 3,197,609 cycles, 4,096 records bit-exact | `latency` |
