@@ -2690,6 +2690,11 @@ void latency_vel(Testbench &tb, const Scene &scene, bool at_cap) {
   stream_frame(tb, scene, 1);
   stream_frame(tb, scene, 2);
   tb.run_until(watched([&] { return tb.frames_done() >= 2; }), 40000000, "frames 0 and 1");
+
+  // Clear the frame-done bit only once irq has risen. The bit is set a few
+  // cycles after the harness counts the summary, and a clear decided before
+  // that leaves it set.
+  tb.run_until(watched([&] { return tb.irq(); }), 100000, "interrupt of frame 1");
   tb.apb_write(MRS_REG_IRQ_STATUS, 1u << MRS_IRQ_FRAME_DONE, 0);
   tb.run(4);
   check(tb, !tb.irq(), "frame-done interrupt of frames 0 and 1 cleared");
