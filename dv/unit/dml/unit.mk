@@ -34,9 +34,11 @@ define dml_run
 	$(DML_SIM) $(VL_RUN) +dir=$(DML_BUILD)/$(1) $(2)
 endef
 
+# The run ends near 361,000 cycles, and a watchdog of 1,000,000 cycles stops a
+# hung copy of the design long before the default of 5,000,000
 test-dml: $(DML_SIM) $(DML_BUILD)/tbl5.txt
 	@echo "== test-dml: bit-exact run with backpressure"
-	$(call dml_run,unit,+elem_gap=20 +res1_stall=30 +res2_stall=50 +reset_after=2000)
+	$(call dml_run,unit,+elem_gap=20 +res1_stall=30 +res2_stall=50 +reset_after=2000 +timeout=1000000)
 	@echo "== test-dml: passed"
 
 dml-psnr: $(DML_SIM) $(DML_BUILD)/tbl5.txt
