@@ -97,9 +97,9 @@ module mrs_snap_ddm
   logic         [         ROW_W-1:0] tw_index_q;
   logic signed  [      DDM_TW_W-1:0] rom_i;
   logic signed  [      DDM_TW_W-1:0] rom_q;
-  logic signed  [      DDM_TW_W-1:0] tw_re_q;
-  logic signed  [      DDM_TW_W-1:0] tw_diff_q;
-  logic signed  [      DDM_TW_W-1:0] tw_sum_q;
+  (* keep *) logic signed  [      DDM_TW_W-1:0] tw_re_q        [GROUPS];
+  (* keep *) logic signed  [      DDM_TW_W-1:0] tw_diff_q      [GROUPS];
+  (* keep *) logic signed  [      DDM_TW_W-1:0] tw_sum_q       [GROUPS];
   logic signed  [     DDM_SUM_W-1:0] sum_i          [  N_RX];
   logic signed  [     DDM_SUM_W-1:0] sum_q          [  N_RX];
 
@@ -252,12 +252,16 @@ module mrs_snap_ddm
   );
 
   // c, d - c and c + d of the twiddle c + jd, which fit 18 bits because
-  // |cos| + |sin| is at most the square root of two
+  // |cos| + |sin| is at most the square root of two. Each group of lanes
+  // takes its own copy, which cuts the fan-out of the twiddle registers to
+  // meet timing. The copies are kept, because synthesis joins equal registers.
   always_ff @(posedge clk) begin
     if (stage_valid_q[STAGE_LOAD]) begin
-      tw_re_q   <= rom_i;
-      tw_diff_q <= rom_q - rom_i;
-      tw_sum_q  <= rom_i + rom_q;
+      for (int g = 0; g < GROUPS; g++) begin
+        tw_re_q[g]   <= rom_i;
+        tw_diff_q[g] <= rom_q - rom_i;
+        tw_sum_q[g]  <= rom_i + rom_q;
+      end
     end
   end
 
@@ -269,9 +273,9 @@ module mrs_snap_ddm
       .first     (ctl_q[STAGE_ACCUMULATE].first),
       .result    (stage_valid_q[STAGE_RESULT] && ctl_q[STAGE_RESULT].last),
       .sample    (pair_data[r]),
-      .tw_re     (tw_re_q),
-      .tw_diff   (tw_diff_q),
-      .tw_sum    (tw_sum_q),
+      .tw_re     (tw_re_q[r/GROUP_LANES]),
+      .tw_diff   (tw_diff_q[r/GROUP_LANES]),
+      .tw_sum    (tw_sum_q[r/GROUP_LANES]),
       .sum_i     (sum_i[r]),
       .sum_q     (sum_q[r])
     );
