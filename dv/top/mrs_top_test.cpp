@@ -2775,9 +2775,12 @@ void latency_vel(Testbench &tb, const Scene &scene, bool at_cap) {
   check(tb, tally.records == MRS_DET_MAX && 2 * tally.resolved > tally.records,
         std::to_string(tally.resolved) + " of " + std::to_string(tally.records) +
             " records of frame 2 resolved, most of them");
-  check(tb, tally.targets > 0 && 2 * tally.right > tally.targets,
-        std::to_string(tally.right) + " of " + std::to_string(tally.targets) +
-            " scene cells resolved with their own k, " + std::to_string(tally.wrong) +
+
+  // Count only the cells with a record, since an overflow drops the others
+  const uint32_t kept = tally.targets - tally.missing;
+  check(tb, kept > 0 && 2 * tally.right > kept,
+        std::to_string(tally.right) + " of " + std::to_string(kept) +
+            " scene cells with a record resolved with their own k, " + std::to_string(tally.wrong) +
             " with another");
 
   // Detection stages of the three frames
