@@ -194,6 +194,49 @@ changed by these results. None of these issues corrupts data or hangs the block.
      - During the dilation pass CFAR enables every map bank within the
        window's reach (up to 23 of 32) each cycle, though only the centre row
        is used, which costs power for N_r x 128 cycles per frame.
+   * - Velocity latency runs with a faulty check
+     - ``make latency-vel`` and ``make latency-cap-vel`` ran to the end with
+       every record bit-exact (3,373,184 cycles to the last record and
+       summary, and 4,514,776 cycles to the interrupt), but each failed a check
+       of its own test. In ``latency-vel`` the test cleared the frame-done bit
+       of an earlier frame before that frame had set it, so the interrupt time
+       of the measured frame was not taken. In ``latency-cap-vel`` the check of
+       resolved cells also counted the cells that the list overflow drops. Both
+       tests are mended and were not run again for this release.
+       ``latency-vel-bfp`` passed with the interrupt at 3,373,409 cycles.
+   * - Wrong wrap counts in the dense latency scene at the request cap
+     - ``make latency-cap-vel`` has 8,150 candidate cells in one frame, and
+       158 of its 4,096 records come out with a wrong k and 156 weak, as the
+       model gives them. The scene packs targets far closer than the
+       specification's rule for hypotheses assumes. The test reports the count
+       and does not check it.
+   * - Latency at the request cap with velocity disambiguation
+     - ``latency-cap-vel`` ends 9,572 cycles after ``latency-cap``, although the
+       two passes add 159,900 cycles to the detection stage. The scenes differ
+       (each cell has its own power and slot phases), and the difference was
+       not explained further.
+   * - Figures not measured again for release 1.4
+     - Ten full-size latency runs with velocity disambiguation off
+       (``latency``, ``latency-bfp``, ``latency-cap-bfp``, ``latency-ddm``,
+       ``latency-ddm-bfp``, ``latency-cap-ddm``, ``latency-dmle``,
+       ``latency-dmle-bfp``, ``latency-dmle-ddm``, ``latency-cap-dmle``) and the
+       DDM and elevation DML cases of ``make gate-test`` on the new netlist.
+       Each latency run took about half an hour on the shared machine, and
+       they did not fit beside the layouts, the velocity runs and CI. Their
+       figures are those of release 1.3.
+   * - Units not laid out on the velocity package
+     - bf, dml1, dml2, dmle, doppler, range_fft, mem and ingest were not laid
+       out again. Their RTL did not change, but the shared package did (the
+       frame context and the record and summary types gained the velocity
+       fields, which these units do not read). ``make synth`` of the whole
+       block meets with them by 27.2 ps.
+   * - Snapshot unit synthesis margin
+     - ``make synth-unit UNIT=snap`` meets by 0.1 ps on 8ded76a, after the
+       demultiplexer's twiddle registers were copied per group of four lanes
+       (it missed by 8.6 ps after the velocity rotation grew the unit). Its
+       worst path starts at a pin of the memory unit, whose time the unit run
+       guesses, and the DDM lane paths follow at 1.3 ps. Layout meets by 127.8
+       ps.
    * - CI run time
      - ``.ci/run`` took 4,473 s on an eight-core machine with an empty HOME
        (commit 874a81c), against the half-hour aim, while full-size latency
