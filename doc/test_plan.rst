@@ -516,3 +516,13 @@ the wrap counts and azimuths of the scene's targets against the scene (see
      - interface, Resets and Velocity disambiguation
      - ``top-resets_vel``, ``test-vel`` (resets in both passes)
      -
+   * - One result per request in order, no kept-map read during the dilation
+       pass, the dilation pass only after the last result, and the tag
+     - datapath, Disambiguation pass and Pass order
+     - ``formal`` (``vel:prove``, also as SVA in the simulator), ``test-vel``,
+       the bound checkers of ``mrs_vel`` and ``mrs_cfar_vel``
+     -
+   * - Deliberate faults in the velocity lines of vel, cfar, snap and ctrl
+     - mutant rows m58 to m65
+     - ``mutants``
+     -
