@@ -201,9 +201,13 @@ changed by these results. None of these issues corrupts data or hangs the block.
        of its own test. In ``latency-vel`` the test cleared the frame-done bit
        of an earlier frame before that frame had set it, so the interrupt time
        of the measured frame was not taken. In ``latency-cap-vel`` the check of
-       resolved cells also counted the cells that the list overflow drops. Both
-       tests are mended and were not run again for this release.
-       ``latency-vel-bfp`` passed with the interrupt at 3,373,409 cycles.
+       resolved cells also counted the cells that the list overflow drops. The
+       count is mended and was not run again. The mended ``latency-vel``, run
+       again on e7ea6f3, still finds ``irq`` high four cycles after it clears
+       the frame-done bit of frames 0 and 1, which points at the clear racing
+       the frame-done event of frame 1 rather than at the block, but this was
+       not traced. ``latency-vel-bfp`` passed with the interrupt at 3,373,409
+       cycles, on the same scene in the BFP format.
    * - Wrong wrap counts in the dense latency scene at the request cap
      - ``make latency-cap-vel`` has 8,150 candidate cells in one frame, and
        158 of its 4,096 records come out with a wrong k and 156 weak, as the
@@ -238,10 +242,12 @@ changed by these results. None of these issues corrupts data or hangs the block.
        guesses, and the DDM lane paths follow at 1.3 ps. Layout meets by 127.8
        ps.
    * - CI run time
-     - ``.ci/run`` took 4,473 s on an eight-core machine with an empty HOME
-       (commit 874a81c), against the half-hour aim, while full-size latency
-       runs, a gate-level run and a whole-block synthesis shared the machine
-       for its first 40 minutes. The coverage step took 2,166 s with 37 tests
-       and the mutants step, 52 rows on four jobs, most of the rest. It was not
-       measured on an idle machine for this release. On a machine with two
-       cores it will take longer.
+     - ``.ci/run`` took 2,157 s on an eight-core machine with an empty HOME
+       (commit e7ea6f3), against the half-hour aim, with its stages side by
+       side: coverage 2,153 s on every core, mutants 1,317 s and formal 225 s
+       at lower priority. A full-size latency run shared the machine at lower
+       priority during the whole run, so this is not an idle-machine figure,
+       and none was measured for this release. The coverage stage sets the
+       end, with its longest top-level tests (``top-vel_overflow`` and
+       ``top-ddm_geometry``) near the end of it. On a machine with two cores it
+       will take much longer.

@@ -232,16 +232,16 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Detection-stage cycles that the two passes add at K = 15 and 256 range bins, from `STATUS.DETECT_BUSY` in the runs above | both | (2K + 1) per detection and N_r x 128, about 0.16 M | 159,900 (31 x 4,096 + 256 x 128 = 159,744, and 156 cycles of pipeline and hand-over) | `latency-vel` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
-| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.6% of branches, 65 of 65 cover points hit | `coverage` |
+| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.6% of branches, 79 of 79 cover points hit, 48 checks (e7ea6f3) | `coverage` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +27.2 ps by the estimate, +27 ps by the summary, 1,166,773 cells, 547 RAM macros (commit ac16472); medium effort not run for this release, -7.7 ps at release 1.2 (see known issues) | `synth` |
 | Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets: vel 32.1, cfar 0.7, ctrl 14.9, pcw 4.5 ps (ac16472 and 3279b69), snap 0.1 ps on 8ded76a after its DDM twiddle registers were copied per group of four lanes (it missed by 8.6 ps before; table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all thirteen units pass at full size, the five of this release on the commits of the layout table: every net routed, 0 router DRC, worst setup 68.2 ps (dml1) and worst hold 8.7 ps (dml2, fast corner); the new unit vel 144.2 ps setup and 12.9 ps hold at their worst | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all thirteen equivalent | `equiv UNIT=<unit>` |
 | Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM, with elevation DML and with velocity disambiguation) | all | records and cubes equal to the model | netlist of d902ae1: velocity disambiguation, 8 records of two interleaved frames with the second resolving k of 1, -2, 0 and -1, 2,176 units per frame, 384,217 cycles in 49 min; 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 44 min; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 44 min; all equal. DDM and elevation DML cases not run on this netlist (they passed on the netlist of 0843000, release 1.3) | `gate-test` |
 | Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of d902ae1) | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM and eight for elevation DML, at most two waived | 51 killed, 1 waived as proved equivalent (m29); m45 and m48 are killed by the row exponent proof | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter) | all | all pass | 18 of 18 pass | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 4,473 s on commit 874a81c (lint, coverage with 37 tests in 2,166 s, elab, formal 18 of 18, mutants 52 of 52), with full-size latency runs, a gate-level run and a whole-block synthesis on the same machine for its first 40 minutes; not measured on an idle machine (see known issues) | `.ci/run` |
+| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML and eight for velocity disambiguation, at most two waived | 59 killed, 1 waived as proved equivalent (m29), 60 of 60 (e7ea6f3); m45 and m48 are killed by the row exponent proof | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control) | all | all pass | 19 of 19 pass (e7ea6f3) | `formal` |
+| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 2,157 s on commit e7ea6f3 with the stages side by side (lint 49 s, elab 3 s, formal 225 s, mutants 1,317 s, coverage 2,153 s; 129 checks passed), while a full-size latency run shared the machine at lower priority; not measured on an idle machine (see known issues). Release 1.3 took 3,464 s on a nearly idle machine | `.ci/run` |
 
 The RTL of release 1.4 is that of commit 8ded76a, which differs from cc1f584
 only in copies of the demultiplexer's twiddle registers that change no function
