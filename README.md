@@ -226,7 +226,7 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | The same frame | BFP | at most 5,000,000 cycles | 3,197,944 cycles, 4,096 records bit-exact, 845 with two elevation targets | `latency-dmle-bfp` |
 | The same with the DDM frame of `latency-ddm` (6-element column) | DDM, 16-bit | at most 5,000,000 cycles | 3,200,087 cycles, 4,096 records bit-exact, 840 with two elevation targets | `latency-dmle-ddm` |
 | Frame latency at the request cap with list overflow and elevation DML on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,505,331 cycles, 4,096 records and the summary bit-exact, 2,048 requested, 3,351 with two elevation targets | `latency-cap-dmle` |
-| Frame latency with velocity disambiguation on at K = 15, full-size frame of 4,096 detections with about 1,024 two-target, memory latency 80 to 120, measured on the third of three frames (off, on without a kept map, on with the map of the frame before) | 16-bit | at most 5,000,000 cycles | last record and summary at 3,373,184 cycles, 12,288 records bit-exact, 4,058 of 4,096 resolved with the scene's k and 38 weak; the run's interrupt check failed on a fault of the test, since mended and not run again (see known issues) | `latency-vel` |
+| Frame latency with velocity disambiguation on at K = 15, full-size frame of 4,096 detections with about 1,024 two-target, memory latency 80 to 120, measured on the third of three frames (off, on without a kept map, on with the map of the frame before) | 16-bit | at most 5,000,000 cycles | last record and summary at 3,373,184 cycles, 12,288 records bit-exact, 4,058 of 4,096 resolved with the scene's k and 38 weak; the test's check of the interrupt of the earlier frames fails, so the interrupt time of this frame was not taken (see known issues) | `latency-vel` |
 | The same frame | BFP | at most 5,000,000 cycles | 3,373,409 cycles, 12,288 records bit-exact, 4,058 resolved with the scene's k | `latency-vel-bfp` |
 | Frame latency at the request cap with list overflow and velocity disambiguation on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,514,776 cycles, 12,288 records and the summaries bit-exact, 8,150 candidates with 4,096 kept, 2,048 requested; the run's own resolution check failed on a fault of the test, since mended and not run again (see known issues) | `latency-cap-vel` |
 | Detection-stage cycles that the two passes add at K = 15 and 256 range bins, from `STATUS.DETECT_BUSY` in the runs above | both | (2K + 1) per detection and N_r x 128, about 0.16 M | 159,900 (31 x 4,096 + 256 x 128 = 159,744, and 156 cycles of pipeline and hand-over) | `latency-vel` |
