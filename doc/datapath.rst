@@ -17,6 +17,7 @@ means clamp to the range of an n-bit two's complement value.
 .. include:: datapath/dml.rst
 .. include:: datapath/dmle.rst
 .. include:: datapath/vel.rst
+.. include:: datapath/tone.rst
 .. include:: datapath/bfp.rst
 .. include:: datapath/mem.rst
 .. include:: datapath/pcw.rst

@@ -256,8 +256,9 @@ loops ``N_l`` to 127 are zero.
 The block takes beats into an input buffer of two beats and judges each beat
 as it leaves the buffer, at the earliest in the cycle after it was accepted.
 ``s_axis_tready`` is high in every cycle in which the buffer holds fewer than two
-beats, except in reset and the first cycle after it, so a source that is not
-held back can send one beat per cycle. The rules of this section and of
+beats, except in reset, the first cycle after it and while a generated
+self-test frame takes the input (see `Injected-tone self-test`_), so a source
+that is not held back can send one beat per cycle. The rules of this section and of
 `Configuration`_ apply to a beat in the cycle in which it is judged.
 
 A frame starts when ingest judges a beat with the frame-start flag and the frame
@@ -318,7 +319,7 @@ From a commit until the admission that takes the armed set, ``STATUS.ARMED`` is
 1 and every write to the pending set gets PSLVERR and has no effect. Reads are
 always allowed. A commit is refused with PSLVERR, and nothing is armed, when the
 pending geometry breaks the limits above, or breaks a limit of the MIMO mode,
-elevation DML or velocity disambiguation sections below. A commit while ``STATUS.ARMED`` is 1
+elevation DML, velocity disambiguation or self-test sections below. A commit while ``STATUS.ARMED`` is 1
 is accepted and changes nothing.
 
 A frame start that waits for its slot (see `Sequencing`_) is admitted only
@@ -339,8 +340,8 @@ Tables are written through ``TBL_SEL``, ``TBL_INDEX`` and ``TBL_DATA``. Each wri
 to ``TBL_DATA`` writes one word at ``TBL_INDEX`` of the selected table and then
 increments ``TBL_INDEX``. Bytes whose ``PSTRB`` bit is low are written as zero.
 ``TBL_DATA`` reads as zero, and tables cannot be read back. A write with
-``TBL_INDEX`` beyond the table's last word, or with a table ID of 9 to 15,
-gets PSLVERR.
+``TBL_INDEX`` beyond the table's last word, or with a table ID of 9 or 11 to
+15, gets PSLVERR.
 
 .. list-table::
    :header-rows: 1
@@ -395,8 +396,13 @@ gets PSLVERR.
      - 4,096
      - 1
      - see :doc:`datapath`
+   * - 10
+     - tone weights
+     - 192
+     - 2
+     - weight of channel ``v``: I in bits 15:0, Q in bits 31:16, each signed 16 bits
 
-The small tables (IDs 0 to 4) have two sets, and ``TBL_SEL.SET`` picks the one
+The small tables (IDs 0 to 4 and 10) have two sets, and ``TBL_SEL.SET`` picks the one
 you write. Each frame's configuration names its set in ``TABLE_SET``. A set is in
 use from the admission of a frame that names it until that frame's angle stage
 is done. A ``TBL_DATA`` write to a set in use gets PSLVERR and has no effect.
@@ -436,7 +442,9 @@ works on one frame at a time.
      - detection of n and angle of n - 1 are done, and ``ANGLE_HOLD`` is 0
      - the summary's write response has returned
 
-At most two frames are in flight. A frame aborted in acquisition passes through
+A generated self-test frame (see `Injected-tone self-test`_) is admitted by
+the same rules, without a frame start from the stream. At most two frames are
+in flight. A frame aborted in acquisition passes through
 the other stages without reading or writing memory. The engine tracks the owner
 of each cube buffer: ``RC[s]`` belongs to ingest from admission and to Doppler
 from Doppler start until Doppler is done, and ``DC[s]`` belongs to Doppler from
@@ -754,7 +762,11 @@ Kept map
 The block keeps one dilated copy of an NCI map on chip: each entry is the
 largest entry of the 3 x 3 cells around it, with the Doppler bins wrapping and
 rows past the range edges left out, as :doc:`datapath` gives it. The copy is
-tagged with the number of the frame it came from and that frame's ``N_r``.
+tagged with the stream frame count of the frame it came from and that frame's
+``N_r``. The stream frame count of a frame from the stream is the number of
+frames taken from the stream since reset before it, aborted ones included,
+modulo 2^16. Generated self-test frames are not counted, so without them the
+count equals the frame number.
 
 The detection stage of a frame with the feature on runs two more passes after
 its list is final, after any overflow passes. The disambiguation pass tests
@@ -762,10 +774,12 @@ every list entry against the kept map. The dilation pass then writes the
 frame's own map into the kept map, which from then on holds this frame. The
 detection stage is done only after both passes.
 
-A frame can use the kept map only when the map came from the frame just before
-it (frame number ``n - 1``). The map is not usable after a reset (either reset
-input), after an aborted frame, after a frame with the feature off (a DDM
-frame included), and in the first frame of a sequence. In such a frame every
+A stream frame with count ``n`` can use the kept map only when the map came
+from the stream frame just before it (count ``n - 1``). The map is not usable
+after a reset (either reset input), after an aborted frame, after a stream frame
+with the feature off (a DDM frame included), and in the first frame of a
+sequence. A generated frame in between changes nothing, because it neither
+reads nor writes the kept map. In such a frame every
 detection is unresolved, the dilation pass still runs, so the next frame can
 use its map, and the summary has flag 12 set.
 
@@ -786,11 +800,11 @@ bin ``D = d_s + 128 k``, and in frame ``n - 1`` at Doppler bin
   choose it so that ``r - mu D`` is the target's range bin in frame ``n - 1``.
 
 Interleaved frames swap their periods every frame, so you program one
-(``rho``, ``mu``) pair for even and one for odd frame numbers (``VEL_RHO_EVEN``,
-``VEL_MU_EVEN``, ``VEL_RHO_ODD`` and ``VEL_MU_ODD``). The pair of frame ``n`` is
-the one of its number's parity. A configuration written once then serves the
-whole sequence, and an aborted frame, which keeps its number, cannot put the
-pairs out of step.
+(``rho``, ``mu``) pair for even and one for odd stream frame counts
+(``VEL_RHO_EVEN``, ``VEL_MU_EVEN``, ``VEL_RHO_ODD`` and ``VEL_MU_ODD``). The pair
+of a frame is the one of its count's parity. A configuration written once then
+serves the whole sequence, and an aborted frame, which is counted, cannot put
+the pairs out of step. Neither can a generated frame, which is not counted.
 
 The value ``P(k)`` read for a hypothesis is the kept-map entry at
 (``r'``, ``d'``), or zero when ``r'`` is outside the kept frame's range bins. A
@@ -896,6 +910,150 @@ Either reset clears the kept map's tag, so the next frame with the feature on
 finds no usable map. The kept map's contents are undefined after a reset and
 are never read before a dilation pass has written them.
 
+Injected-tone self-test
+-----------------------
+
+The block can test its own datapath with a synthetic target, so that software
+can find a latent fault of the chain at start-up and periodically while the
+radar runs. A tone generator makes the samples of a point target or a pair, and
+ingest adds them to the lines of a frame after the line checks and before the
+line buffer, so DC removal, clipping, interference zeroing, the range FFT, both
+cubes, Doppler, CFAR, the angle stage and the writer all see them. The block
+then checks the frame's result. Frames with the tone off give the records and
+summaries of a block without the feature, and a sequence without generated
+frames behaves as before in every respect.
+
+A frame has the tone on in two cases:
+
+- In add mode, ``TONE_CTRL.ADD`` set in the frame's configuration, the tone is
+  added to a frame from the stream. Place it at a cell that real targets keep
+  clear of, and the chain is monitored while it runs.
+- A generated frame, requested by ``CTRL.SELFTEST``, is taken from the tone
+  generator instead of the stream, as lines of zero samples to which the tone
+  is added.
+
+Tone
+~~~~
+
+Sample ``n`` of the line of loop ``l``, slot ``t`` and receiver ``x`` receives
+``V[16 t + x] exp(j 2 pi (alpha n + beta c))`` with the chirp index
+``c = l N_tx + t``, rounded to 16 bits, plus an optional noise, and the sum with
+the stream sample saturates at 16 bits, so clipping shows as with a real
+signal. ``alpha`` (``TONE_ALPHA``, turns per sample) and ``beta``
+(``TONE_BETA``, turns per chirp) are 24-bit fractions of a turn, and the phase
+is exact modulo one turn. ``V`` is the weight table (table 10), one complex
+16-bit weight per virtual channel in each table set. The noise is uniform over
+``2^NB`` values in each component (``TONE_CTRL.NOISE`` = ``NB``, 0 for none),
+from a generator that restarts from ``TONE_SEED`` at the start of every frame
+with the tone on, so the frame is the same every time it runs. :doc:`datapath`
+gives the arithmetic bit for bit.
+
+The tone of a target at range bin ``b`` (fractional bins allowed), Doppler bin
+``d`` and steering vector ``a`` is programmed as follows:
+
+- ``TONE_ALPHA = round(2^24 b / 256)``. DC removal subtracts the line mean, so a
+  tone near range bin 0 is removed with it. Keep ``b`` at 2 or more.
+- ``TONE_BETA = round(2^24 (d + 128 k) / (128 N_tx)) mod 2^24`` in TDM, with
+  ``k`` the wrap count of a target beyond the unambiguous span. The Doppler
+  stage's slot correction then removes the slot phase, so the angle comes from
+  the weights alone.
+- ``V[v] = round(G u_v / c_v)`` for the channels that the channel map uses,
+  with ``u`` the calibrated steering vector that DML matches (``a`` for one
+  target, ``a_1 + a_2 exp(j phi)`` for a coherent pair), ``c_v`` the calibration
+  coefficient of channel ``v`` and ``G`` the amplitude. The calibrated snapshot
+  is then ``G u``. Weights of unused channels can be zero. For elevation, give
+  the column's channels the elevation steering vector's entries in the same way.
+- In a DDM frame slot ``t`` stands for sub-band chirp ``p``, and ``V[16 p + x]``
+  is the sum over the transmitters of the weight of transmitter ``m`` times its
+  code ``exp(j 2 pi p m / M)``. ``beta`` is ``(d + 128 q) / (128 M)`` for a target
+  whose transmitter 0 lands in sub-band ``q``.
+- The noise sets the SNR. A component uniform over ``2^NB`` values has a
+  variance of ``(4^NB - 1) / 12``.
+
+Generated frames
+~~~~~~~~~~~~~~~~
+
+Writing 1 to ``CTRL.SELFTEST`` requests a generated frame. The bit reads as 1
+from the cycle after the write until the generated frame is admitted, and a
+request while one is pending has no effect. A request is served at the next
+frame boundary: in the first cycle in which it is pending, a configuration has
+been committed since reset and no frame is in progress. A frame is in progress
+from its admission until its last line has been judged or it is aborted. A frame
+start that waits for admission is not in progress, so the generated frame is
+admitted ahead of it.
+
+The generated frame is admitted like any frame, with the rules of
+`Sequencing`_: it waits for its slot, takes the armed set if one is armed, and
+takes the next frame number and the next slot. Its lines are those of a
+well-formed frame of the context's geometry with zero samples, at up to one beat
+per cycle. They pass the same line checks as stream lines and are counted in
+``CNT_LINES``, and the frame in ``CNT_FRAMES``. From the admission of the
+generated frame until its last line has been judged, ``s_axis_tready`` is low
+and the input buffer keeps what it holds. A stream frame start that was waiting
+then asks for admission again, for the next slot. The stream is not stopped
+upstream of the block, so send the request in a gap between frames that is long
+enough for the generated frame (about 6.3 million cycles at full size, at one
+sample per cycle), or accept that the stream is held back for that time.
+
+Every record of a generated frame has the generated flag (bit 224), and its
+summary has flag 14, so a synthetic target is never taken for a real one, also
+when records are read before the summary. A generated frame is deterministic:
+for a given configuration and set of tables it gives the same cubes, records
+and signatures every time it runs.
+
+Velocity disambiguation counts stream frames only (see `Kept map`_). A
+generated frame neither reads nor writes the kept map. The kept map's tag, its
+adjacency and the even and odd ``rho`` and ``mu`` follow the stream frame count,
+so a generated frame between two stream frames of an interleaved sequence
+changes nothing for them.
+
+Signatures and checks
+~~~~~~~~~~~~~~~~~~~~~
+
+The block computes three signatures of every frame, each a CRC-32 as in
+Ethernet and zlib: the range-cube write data in the order the frame issues it,
+the Doppler-cube write data in the same way, and the frame's records in ring
+order with the frame and seq fields taken as zero. In a frame with the tone on
+it compares each signature whose enable bit is set in ``SIG_CTRL`` with its
+expected value (``SIG_RC_EXPECT``, ``SIG_DC_EXPECT``, ``SIG_REC_EXPECT``). A
+generated frame is deterministic, so the expected values can come from the
+reference model for the configuration and tables, or from a run on a part that
+passed its production test. In add mode the signatures change with the scene,
+so enable only the tone-cell check there.
+
+The tone-cell check (``CHECK_CELL.ENABLE``) looks for a record at range bin
+``CHECK_CELL.RANGE`` and Doppler bin ``CHECK_CELL.DOPPLER`` (FFT order) without
+a snapshot read or format error, whose beam_snr reaches ``CHECK_ANGLE.SNR`` and
+whose az_index lies within ``CHECK_ANGLE.TOL`` of ``CHECK_ANGLE.AZ``. It has
+four outcomes: passed, failed, not made because the frame was aborted, and not
+made because the list overflow dropped the tone cell's detection. A signature
+compare is not made in an aborted frame. Only a failed check raises
+``IRQ_STATUS.SELFTEST``, so a crowded or aborted live frame in add mode is never
+reported as a fault of the chain. Count the frames whose check was not made
+against the fault-tolerant interval of the system.
+
+In a frame with the tone on and velocity disambiguation on, the detection at the
+tone cell takes the wrap count ``CHECK_CELL.K`` as resolved, without the
+hypothesis test, because the tone's Doppler does not follow the chirp-loop
+period as a real target's does. Program ``beta`` for the unwrapped bin with the
+same ``k``, and the snapshot rotation of a target beyond the span becomes part of
+what the self-test checks. Every other detection of a generated frame is
+unresolved.
+
+When the summary of a frame with the tone on is written and its write response
+returns, the outcomes go into the summary and into ``STT_STATUS`` with the frame
+number, the three signatures into ``STT_SIG_RC``, ``STT_SIG_DC`` and
+``STT_SIG_REC``, and a failed check sets ``IRQ_STATUS.SELFTEST`` in the same
+cycle as ``FRAME_DONE``. Frames with the tone off leave these registers as they
+are.
+
+Reset
+~~~~~
+
+``rst_n`` clears a pending request and loses a generated frame in progress like
+any frame. Ingest then waits for a frame start from the stream. The self-test
+registers read as zero after a reset.
+
 Descriptor ring
 ---------------
 
@@ -1000,6 +1158,9 @@ All fields are unsigned unless marked signed. Reserved bits are written as zero.
    * - 223
      - vel_weak
      - another hypothesis scored within ``VEL_WEAK`` of the best, so ``k`` is 0
+   * - 224
+     - generated
+     - the record belongs to a generated self-test frame
 
 For a record whose snapshot read failed, or whose BFP snapshot had a format
 error, the count is 1, the read error flag is set, and az_index, az_frac, az_index2, el_beam, el_frac and beam_snr are zero.
@@ -1036,9 +1197,9 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
    * - 108:96
      - requests
      - two-target requests made
-   * - 124:112
+   * - 127:112
      - flags
-     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read, 9 DDM frame, 10 elevation DML on, 11 velocity disambiguation on, 12 no usable kept map (with bit 11 only)
+     - bit 0 aborted, 1 tile read error, 2 cube write error, 3 range FFT saturation, 4 Doppler saturation, 5 list overflow, 6 request cap reached, 7 snapshot read error, 8 format error in a tile or snapshot read, 9 DDM frame, 10 elevation DML on, 11 velocity disambiguation on, 12 no usable kept map (with bit 11 only), 13 tone on, 14 generated frame, 15 a self-test check failed
    * - 143:128
      - range_sat
      - range FFT saturation events of the frame, saturating count
@@ -1054,6 +1215,18 @@ Flag bits 4 and 5 copy the frame status of the range and Doppler stages.
    * - 204:192
      - vel_resolved
      - records with vel_resolved set, those whose ring write failed included
+   * - 209:208
+     - sig_rc
+     - outcome of the range-cube signature compare: 0 off, 1 passed, 2 failed, 3 not made (aborted)
+   * - 211:210
+     - sig_dc
+     - outcome of the Doppler-cube signature compare, as sig_rc
+   * - 213:212
+     - sig_rec
+     - outcome of the records signature compare, as sig_rc
+   * - 218:216
+     - cell_check
+     - outcome of the tone-cell check: 0 off, 1 passed, 2 failed, 3 not made (aborted), 4 not made (the list overflow dropped the tone cell)
 
 Interrupts
 ----------
@@ -1082,6 +1255,9 @@ set. Status bits are set by their events and cleared by writing 1.
    * - 4
      - RING_FULL
      - the writer finds the ring full
+   * - 5
+     - SELFTEST
+     - the summary's write response of a frame with the tone on returns and one of its checks failed
 
 Coalescing counts records whose write response has returned and that no
 RECORDS event has yet covered. RECORDS is set when that count reaches
@@ -1113,8 +1289,12 @@ Errors
      - as in TDM, with rotation 0, exponent 0 and the full Doppler index equal to the signed folded bin
    * - read or format error on a snapshot of a frame with elevation DML on
      - as above, and the elevation DML fields of the record are zero
-   * - velocity disambiguation on with no usable kept map (first frame, or a reset, an aborted frame or a frame with the feature off before it)
+   * - velocity disambiguation on with no usable kept map (first frame, or a reset, an aborted frame or a stream frame with the feature off before it; generated frames do not count), and every generated frame with the feature on
      - every detection unresolved with ``k = 0`` and no rotation, summary flag 12, the frame completes and its dilation pass runs
+   * - a check of a frame with the tone on fails
+     - summary flag 15 and outcome, ``STT_STATUS``, ``IRQ_STATUS.SELFTEST``, the frame completes
+   * - the tone-cell check of a frame with the tone on cannot be made (frame aborted, or the tone cell's detection dropped by the list overflow)
+     - outcome "not made" with its reason in the summary and ``STT_STATUS``, no interrupt, the frame completes
    * - write error on a cube
      - ``ERR_STATUS.CUBE_WRITE``, the summary is flagged
    * - write error on a ring entry
@@ -1127,6 +1307,8 @@ Errors
      - refused, ``ERR_STATUS.OWNER``
    * - APB access to an unmapped address, a refused table or pending-set write, or a commit of bad geometry (DDM geometry, the elevation element count and the velocity disambiguation limits included)
      - PSLVERR, no effect
+   * - ``rst_n`` with a self-test request pending or a generated frame in progress
+     - the request is cleared and the frame is lost like any frame in reset; ingest waits for a frame start from the stream
 
 Registers
 ---------
@@ -1181,7 +1363,7 @@ decided in the first cycle after the reset (see `Resets`_).
      - ``CTRL``
      - RW
      - 0
-     - bit 0 COMMIT (write 1 to commit, reads 0), bit 1 ANGLE_HOLD
+     - bit 0 COMMIT (write 1 to commit, reads 0), bit 1 ANGLE_HOLD, bit 2 SELFTEST (write 1 to request a generated frame, reads 1 while the request is pending, a write of 0 has no effect)
    * - 0x008
      - ``STATUS``
      - RO
@@ -1191,12 +1373,12 @@ decided in the first cycle after the reset (see `Resets`_).
      - ``IRQ_STATUS``
      - W1C
      - 0
-     - bits 4:0 as in `Interrupts`_
+     - bits 5:0 as in `Interrupts`_
    * - 0x010
      - ``IRQ_ENABLE``
      - RW
      - 0
-     - bits 4:0
+     - bits 5:0
    * - 0x014
      - ``ERR_STATUS``
      - W1C
@@ -1323,6 +1505,36 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
      - ``CNT_FORMAT_ERRORS``
      - RO
      - tile and snapshot reads with a BFP block whose exponent is above 9
+
+.. list-table:: Self-test results of the last frame with the tone on, set with its summary's write response
+   :header-rows: 1
+   :widths: 10 20 8 12 50
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0C0
+     - ``STT_STATUS``
+     - RO
+     - 0
+     - bits 15:0 frame number, 17:16 range-cube signature outcome, 19:18 Doppler-cube signature outcome, 21:20 records signature outcome (each 0 off, 1 passed, 2 failed, 3 not made), 26:24 tone-cell check outcome (0 off, 1 passed, 2 failed, 3 not made because aborted, 4 not made because dropped), 27 generated frame, 28 a check failed
+   * - 0x0C4
+     - ``STT_SIG_RC``
+     - RO
+     - 0
+     - range-cube signature
+   * - 0x0C8
+     - ``STT_SIG_DC``
+     - RO
+     - 0
+     - Doppler-cube signature
+   * - 0x0CC
+     - ``STT_SIG_REC``
+     - RO
+     - 0
+     - records signature
 
 .. list-table:: Pending configuration (writes refused while ``STATUS.ARMED`` is 1)
    :header-rows: 1
@@ -1491,6 +1703,59 @@ when ``VEL_CTRL.K`` is 0, or when ``VEL_RHO_EVEN`` or ``VEL_RHO_ODD`` is below
      - 0x0100
      - bits 15:0, weak margin between the best and a rival score, in map-format steps
 
+The self-test registers belong to the pending set as well. A commit is
+refused when ``CHECK_CELL.ENABLE`` is set and ``CHECK_CELL.RANGE`` is ``N_r`` or
+more, when ``CHECK_CELL.K`` is -16, or when ``TONE_CTRL.NOISE`` is above 16.
+
+.. list-table:: Pending configuration, injected-tone self-test (writes refused while ``STATUS.ARMED`` is 1)
+   :header-rows: 1
+   :widths: 10 20 12 58
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x184
+     - ``TONE_CTRL``
+     - 0
+     - bit 0 ADD, 1 to add the tone to frames from the stream; bits 12:8 NOISE, noise bits per component, 0 to 16
+   * - 0x188
+     - ``TONE_ALPHA``
+     - 0
+     - bits 23:0, turns per sample times 2^24
+   * - 0x18C
+     - ``TONE_BETA``
+     - 0
+     - bits 23:0, turns per chirp times 2^24
+   * - 0x190
+     - ``TONE_SEED``
+     - 0
+     - bits 31:0, noise generator seed
+   * - 0x194
+     - ``CHECK_CELL``
+     - 0
+     - bits 7:0 RANGE, range bin of the tone cell; 14:8 DOPPLER, Doppler bin in FFT order; 20:16 K, signed wrap count of the tone, -15 to 15; bit 31 ENABLE, 1 for the tone-cell check
+   * - 0x198
+     - ``CHECK_ANGLE``
+     - 0
+     - bits 7:0 AZ, expected az_index; 15:8 TOL, tolerance in steering steps; 24:16 SNR, smallest beam_snr in log2 units with 4 fraction bits
+   * - 0x19C
+     - ``SIG_CTRL``
+     - 0
+     - bit 0 range-cube, 1 Doppler-cube, 2 records signature compare enabled
+   * - 0x1A0
+     - ``SIG_RC_EXPECT``
+     - 0
+     - expected range-cube signature
+   * - 0x1A4
+     - ``SIG_DC_EXPECT``
+     - 0
+     - expected Doppler-cube signature
+   * - 0x1A8
+     - ``SIG_REC_EXPECT``
+     - 0
+     - expected records signature
+
 An access to any other address gets PSLVERR. A write to a read-only register
 gets PSLVERR and has no effect.
 
@@ -1522,5 +1787,17 @@ Meeting points
      - the read returns the old value; the event wins over the clear
    * - APB transfer decided in the cycle before the block enters reset
      - completes in the first cycle in reset; the reset clears its effect (see `Resets`_)
+   * - ``CTRL.SELFTEST`` while a stream frame is in progress
+     - the stream frame finishes or aborts first, and the generated frame is the next admission
+   * - ``CTRL.SELFTEST`` while a stream frame start waits for admission
+     - the generated frame is admitted first, on the slot the stream frame was waiting for; the stream frame start stays in the input buffer and asks for the next slot after the generated frame's last line
+   * - ``CTRL.SELFTEST`` decided in the cycle of a stream frame's admission
+     - judged on the state before the admission, so the stream frame is admitted and the generated frame follows it
+   * - ``CTRL.SELFTEST`` while a request is pending
+     - no effect; one generated frame is made
+   * - ``CTRL`` write with both COMMIT and SELFTEST
+     - the commit is judged as usual; the generated frame is the next admission after any frame in progress, so it takes the set that the commit armed
+   * - ``CTRL.SELFTEST`` before the first commit after reset
+     - pending until a configuration is committed
    * - memory requests of several clients
      - round robin among clients with a request ready; the order between clients is free, and each client's transfers complete in its own order

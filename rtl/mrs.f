@@ -2,6 +2,8 @@ rtl/pkg/mrs_pkg.sv
 rtl/if/mrs_hs_if.sv
 rtl/if/mrs_stage_if.sv
 rtl/if/mrs_acq_if.sv
+rtl/if/mrs_tone_if.sv
+rtl/if/mrs_sig_if.sv
 rtl/if/mrs_cfg_if.sv
 rtl/if/mrs_tbl_if.sv
 rtl/if/mrs_evt_if.sv

@@ -24,7 +24,7 @@ The unit takes the frame's context at the start of its detection stage.
      - ``VEL_CTRL.K``
      - 1 to 15
    * - ``rho``
-     - ``VEL_RHO_EVEN`` for an even frame number, ``VEL_RHO_ODD`` for an odd one
+     - ``VEL_RHO_EVEN`` for an even stream frame count, ``VEL_RHO_ODD`` for an odd one
      - 16 bits unsigned, 14 fraction bits, 0x2000 to 0x7FFF
    * - ``mu``
      - ``VEL_MU_EVEN`` or ``VEL_MU_ODD``, by the same parity
@@ -46,15 +46,20 @@ The kept map holds 256 x 128 entries, ``kept[r][d]``, and a tag of three
 fields: ``valid``, ``frame`` (16 bits) and ``rows`` (the kept frame's ``N_r``).
 Either reset clears ``valid``.
 
-At the start of the detection stage of frame ``n`` the map is usable when
-``valid`` is 1 and ``frame = (n - 1) mod 2^16``. The tag then changes as
-follows:
+A stream frame has a stream frame count ``n``, the number of frames taken from
+the stream since reset before it, aborted ones included, modulo 2^16. Without
+generated frames it equals the frame number. At the start of the detection
+stage of a stream frame with count ``n`` the map is usable when ``valid`` is 1
+and ``frame = (n - 1) mod 2^16``. The tag then changes as follows:
 
-- A frame that is aborted or has the feature off clears ``valid`` at its start.
-  It runs neither pass.
-- A frame with the feature on clears ``valid`` when its dilation pass starts,
-  and at the end of the pass sets ``valid`` to 1, ``frame`` to ``n`` and
+- A stream frame that is aborted or has the feature off clears ``valid`` at its
+  start. It runs neither pass.
+- A stream frame with the feature on clears ``valid`` when its dilation pass
+  starts, and at the end of the pass sets ``valid`` to 1, ``frame`` to ``n`` and
   ``rows`` to its ``N_r``.
+- A generated frame leaves the kept map and its tag as they are. With the
+  feature on it runs no dilation pass, its disambiguation pass reads no kept-map
+  entry, and its summary has flag 12 set.
 
 Dilation pass
 ~~~~~~~~~~~~~
@@ -78,7 +83,10 @@ The pass takes the list in order. A detection has range bin ``r``, Doppler bin
 ``P0 = m[r][d]``, and ``d_s`` is ``d`` for ``d`` < 64 and ``d - 128``
 otherwise.
 
-When the map is not usable, every result is ``k = 0``, resolved 0, weak 0.
+When the map is not usable, every result is ``k = 0``, resolved 0, weak 0. In a
+frame with the tone on, the entry at the tone cell and, in a generated frame,
+every entry get the results of `Wrap count of the tone`_
+instead, in the same order and at the same rate.
 
 Otherwise each hypothesis ``k`` from ``-K`` to ``K`` is formed as follows, with
 exact products::

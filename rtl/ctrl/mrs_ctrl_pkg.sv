@@ -36,6 +36,12 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_CLIP_FLAGS = reg_word('h0AC);
   localparam mrs_reg_addr_t REG_CNT_FORMAT_ERRORS = reg_word('h0B0);
 
+  // Self-test results of the last frame with the tone on
+  localparam mrs_reg_addr_t REG_STT_STATUS = reg_word('h0C0);
+  localparam mrs_reg_addr_t REG_STT_SIG_RC = reg_word('h0C4);
+  localparam mrs_reg_addr_t REG_STT_SIG_DC = reg_word('h0C8);
+  localparam mrs_reg_addr_t REG_STT_SIG_REC = reg_word('h0CC);
+
   localparam int unsigned CNT_FRAMES = 0;
   localparam int unsigned CNT_ABORTS = 1;
   localparam int unsigned CNT_STALL = 2;
@@ -89,6 +95,18 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_DMLE_TAU_NOISE = reg_word('h178);
   localparam mrs_reg_addr_t REG_DMLE_TAU2 = reg_word('h17C);
 
+  // Pending configuration of the injected-tone self-test
+  localparam mrs_reg_addr_t REG_TONE_CTRL = reg_word('h184);
+  localparam mrs_reg_addr_t REG_TONE_ALPHA = reg_word('h188);
+  localparam mrs_reg_addr_t REG_TONE_BETA = reg_word('h18C);
+  localparam mrs_reg_addr_t REG_TONE_SEED = reg_word('h190);
+  localparam mrs_reg_addr_t REG_CHECK_CELL = reg_word('h194);
+  localparam mrs_reg_addr_t REG_CHECK_ANGLE = reg_word('h198);
+  localparam mrs_reg_addr_t REG_SIG_CTRL = reg_word('h19C);
+  localparam mrs_reg_addr_t REG_SIG_RC_EXPECT = reg_word('h1A0);
+  localparam mrs_reg_addr_t REG_SIG_DC_EXPECT = reg_word('h1A4);
+  localparam mrs_reg_addr_t REG_SIG_REC_EXPECT = reg_word('h1A8);
+
   // Pending configuration of velocity disambiguation
   localparam mrs_reg_addr_t REG_VEL_CTRL = reg_word('h1C0);
   localparam mrs_reg_addr_t REG_VEL_RHO_EVEN = reg_word('h1C4);
@@ -105,6 +123,7 @@ package mrs_ctrl_pkg;
   // CTRL fields
   localparam int unsigned CTRL_COMMIT = 0;
   localparam int unsigned CTRL_ANGLE_HOLD = 1;
+  localparam int unsigned CTRL_SELFTEST = 2;
 
   // CUBE_FORMAT fields
   localparam int unsigned CUBE_FORMAT_BFP = 0;
@@ -119,6 +138,21 @@ package mrs_ctrl_pkg;
   // VEL_CTRL fields
   localparam int unsigned VEL_CTRL_ENABLE = 0;
   localparam int unsigned VEL_CTRL_K = 8;
+
+  // TONE_CTRL fields
+  localparam int unsigned TONE_CTRL_ADD = 0;
+  localparam int unsigned TONE_CTRL_NOISE = 8;
+
+  // CHECK_CELL fields
+  localparam int unsigned CHECK_CELL_RANGE = 0;
+  localparam int unsigned CHECK_CELL_DOPPLER = 8;
+  localparam int unsigned CHECK_CELL_K = 16;
+  localparam int unsigned CHECK_CELL_ENABLE = 31;
+
+  // CHECK_ANGLE fields
+  localparam int unsigned CHECK_ANGLE_AZ = 0;
+  localparam int unsigned CHECK_ANGLE_TOL = 8;
+  localparam int unsigned CHECK_ANGLE_SNR = 16;
 
   // STATUS fields
   localparam int unsigned ST_CONFIGURED = 0;
@@ -150,6 +184,7 @@ package mrs_ctrl_pkg;
   localparam int unsigned CALIBRATION_WORDS = 192;
   localparam int unsigned EL_DIRECTION_WORDS = 1_024;
   localparam int unsigned EL_PAIR_WORDS = 4_096;
+  localparam int unsigned TONE_WEIGHT_WORDS = N_CH;
 
   // Geometry limits
   localparam int unsigned N_TX_MIN = 1;

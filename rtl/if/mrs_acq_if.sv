@@ -4,6 +4,8 @@ interface mrs_acq_if;
   import mrs_pkg::*;
 
   logic               req;
+  logic               req_generated;
+  logic               gen_pending;
   logic               grant;
   logic [FRAME_W-1:0] frame;
   logic               slot;
@@ -13,6 +15,8 @@ interface mrs_acq_if;
 
   modport seq(
       input req,
+      input req_generated,
+      output gen_pending,
       output grant,
       output frame,
       output slot,
@@ -20,7 +24,14 @@ interface mrs_acq_if;
       input done_slot,
       input done_aborted
   );
-  modport ingest(output req, input grant, input frame, input slot);
+  modport ingest(
+      output req,
+      output req_generated,
+      input gen_pending,
+      input grant,
+      input frame,
+      input slot
+  );
   modport rfft(output done, output done_slot, output done_aborted);
 
 endinterface

@@ -45,6 +45,11 @@ interface mrs_evt_if;
   logic            frame_done;
   logic [31:0]     ring_head;
 
+  // Self-test result of a frame with the tone on, with its summary's response
+  logic                         stt_valid;
+  mrs_stt_status_t              stt_status;
+  logic [SIG_NUM-1:0][SIG_W-1:0] stt_sig;
+
   modport ingest(
       output line_abort,
       output line_abort_slot,
@@ -81,7 +86,10 @@ interface mrs_evt_if;
       output ring_full,
       output records_irq,
       output frame_done,
-      output ring_head
+      output ring_head,
+      output stt_valid,
+      output stt_status,
+      output stt_sig
   );
   modport ctrl(
       input line_abort,
@@ -111,7 +119,10 @@ interface mrs_evt_if;
       input ring_full,
       input records_irq,
       input frame_done,
-      input ring_head
+      input ring_head,
+      input stt_valid,
+      input stt_status,
+      input stt_sig
   );
 
 endinterface

@@ -116,6 +116,7 @@ package mrs_pkg;
   localparam logic [TBL_ID_W-1:0] TBL_PAIR = 4'd6;
   localparam logic [TBL_ID_W-1:0] TBL_EL_DIRECTION = 4'd7;
   localparam logic [TBL_ID_W-1:0] TBL_EL_PAIR = 4'd8;
+  localparam logic [TBL_ID_W-1:0] TBL_TONE_WEIGHT = 4'd10;
   localparam int unsigned TBL_INDEX_W = 16;
 
   // Doppler-division MIMO: sub-band count in N_TX, transmitters in N_DDM
@@ -146,8 +147,42 @@ package mrs_pkg;
   localparam logic [VEL_RHO_W-1:0] VEL_RHO_MIN = 16'h2000;
   localparam logic [VEL_RHO_W-1:0] VEL_RHO_MAX = 16'h7FFF;
 
+  // SNR in log2 units with four fraction bits
+  localparam int unsigned SNR_W = 9;
+  localparam int unsigned SNR_FRAC = 4;
+
+  // Injected-tone self-test: phase in 2^-24 turns, noise of 0 to 16 bits
+  localparam int unsigned TONE_PHASE_W = 24;
+  localparam int unsigned TONE_NOISE_W = 5;
+  localparam int unsigned TONE_NOISE_MAX = 16;
+  localparam int unsigned TONE_SEED_W = 32;
+  localparam int unsigned TONE_SUM_W = 18;
+  localparam int unsigned TONE_BEAT_W = SAMP_IDX_W - 1;
+  localparam int unsigned TONE_LATENCY = 16;
+  localparam int unsigned SIG_W = 32;
+  localparam int unsigned SIG_NUM = 3;
+  localparam int unsigned SIG_RC = 0;
+  localparam int unsigned SIG_DC = 1;
+  localparam int unsigned SIG_REC = 2;
+
   // Frame configuration, one copy each for pending, active and the two slot contexts
   typedef struct packed {
+    logic                       generated;
+    logic [FRAME_W-1:0]         stream_count;
+    logic                       tone_add;
+    logic [TONE_NOISE_W-1:0]    tone_noise;
+    logic [TONE_PHASE_W-1:0]    tone_alpha;
+    logic [TONE_PHASE_W-1:0]    tone_beta;
+    logic [TONE_SEED_W-1:0]     tone_seed;
+    logic                       check_cell;
+    logic [RANGE_W-1:0]         check_range;
+    logic [DOPPLER_W-1:0]       check_doppler;
+    logic signed [VEL_KS_W-1:0] check_k;
+    logic [SNR_W-1:0]           check_snr;
+    logic [STEER_W-1:0]         check_az;
+    logic [STEER_W-1:0]         check_az_tol;
+    logic [SIG_NUM-1:0]         sig_enable;
+    logic [SIG_NUM-1:0][SIG_W-1:0] sig_expected;
     logic                     vel;
     logic [VEL_K_W-1:0]       vel_k;
     logic [VEL_RHO_W-1:0]     vel_rho_even;
@@ -281,10 +316,6 @@ package mrs_pkg;
   localparam int unsigned NCI_MANT_W = 11;
   localparam int unsigned NCI_ADDR_W = RANGE_W + DOPPLER_W;
 
-  // SNR in log2 units with four fraction bits
-  localparam int unsigned SNR_W = 9;
-  localparam int unsigned SNR_FRAC = 4;
-
   // Detection list entry
   typedef struct packed {
     logic [RANGE_W-1:0]   range;
@@ -317,9 +348,11 @@ package mrs_pkg;
   } mrs_vel_cell_t;
 
   // Detection stream: entries in list order, then one end marker. The end
-  // marker's vel_no_map is set for a frame with the feature on and no usable kept map
+  // marker's vel_no_map is set for a frame with the feature on and no usable kept
+  // map, and its tone_dropped when the list overflow dropped the tone cell
   typedef struct packed {
     logic                 is_end;
+    logic                 tone_dropped;
     logic                 vel_no_map;
     mrs_vel_res_t         vel;
     mrs_det_t             det;
@@ -338,6 +371,7 @@ package mrs_pkg;
   // Per-detection data from snapshot fetch to the writer
   typedef struct packed {
     logic                 is_end;
+    logic                 tone_dropped;
     logic                 vel_no_map;
     mrs_vel_res_t         vel;
     mrs_det_t             det;
@@ -425,7 +459,8 @@ package mrs_pkg;
   localparam int unsigned RF_WEAK_ROTATION = 7;
 
   typedef struct packed {
-    logic [31:0]              reserved;
+    logic [30:0]              reserved;
+    logic                     generated;
     logic                     vel_weak;
     logic                     vel_resolved;
     logic [EL_STEER_W-1:0]    el_index2;
@@ -475,15 +510,34 @@ package mrs_pkg;
   localparam int unsigned SF_CAPPED = 6;
   localparam int unsigned SF_READ_ERROR = 7;
 
+  // Self-test check outcomes in the summary and the status register
+  localparam int unsigned SIG_OUT_W = 2;
+  localparam logic [SIG_OUT_W-1:0] SIG_OFF = 2'd0;
+  localparam logic [SIG_OUT_W-1:0] SIG_PASSED = 2'd1;
+  localparam logic [SIG_OUT_W-1:0] SIG_FAILED = 2'd2;
+  localparam logic [SIG_OUT_W-1:0] SIG_ABORTED = 2'd3;
+  localparam int unsigned CELL_OUT_W = 3;
+  localparam logic [CELL_OUT_W-1:0] CELL_OFF = 3'd0;
+  localparam logic [CELL_OUT_W-1:0] CELL_PASSED = 3'd1;
+  localparam logic [CELL_OUT_W-1:0] CELL_FAILED = 3'd2;
+  localparam logic [CELL_OUT_W-1:0] CELL_ABORTED = 3'd3;
+  localparam logic [CELL_OUT_W-1:0] CELL_DROPPED = 3'd4;
+
   typedef struct packed {
-    logic [50:0]          reserved;
+    logic [36:0]          reserved;
+    logic [CELL_OUT_W-1:0] cell_check;
+    logic [1:0]           reserved_sig;
+    logic [SIG_NUM-1:0][SIG_OUT_W-1:0] sig_check;
+    logic [2:0]           reserved_stt;
     logic [SEQ_W-1:0]     vel_resolved;
     logic [2:0]           reserved_vel;
     logic [SEQ_W-1:0]     el_pairs;
     logic [15:0]          read_errors;
     logic [15:0]          doppler_overflow_count;
     logic [15:0]          range_overflow_count;
-    logic [2:0]           reserved_flags;
+    logic                 selftest_failed;
+    logic                 generated;
+    logic                 tone;
     logic                 vel_no_map;
     logic                 vel;
     logic                 dmle;
@@ -509,7 +563,8 @@ package mrs_pkg;
   localparam int unsigned IRQ_ABORT = 2;
   localparam int unsigned IRQ_ERROR = 3;
   localparam int unsigned IRQ_RING_FULL = 4;
-  localparam int unsigned IRQ_W = 5;
+  localparam int unsigned IRQ_SELFTEST = 5;
+  localparam int unsigned IRQ_W = 6;
 
   // Error status bits
   localparam int unsigned ERR_LINE = 0;
@@ -523,5 +578,33 @@ package mrs_pkg;
   localparam int unsigned ERR_LIST_OVERFLOW = 8;
   localparam int unsigned ERR_FORMAT = 9;
   localparam int unsigned ERR_W = 10;
+
+  // Tone samples of one beat: request from ingest, sums of tone and noise back
+  typedef struct packed {
+    logic                   slot;
+    logic [LOOP_W-1:0]      loop;
+    logic [TX_W-1:0]        tx;
+    logic [RX_W-1:0]        rx;
+    logic [TONE_BEAT_W-1:0] beat;
+    logic                   first;
+  } mrs_tone_req_t;
+
+  typedef struct packed {
+    logic signed [TONE_SUM_W-1:0] q;
+    logic signed [TONE_SUM_W-1:0] i;
+  } mrs_tone_sum_t;
+
+  typedef mrs_tone_sum_t [1:0] mrs_tone_pair_t;
+
+  // Self-test status of a frame with the tone on, as STT_STATUS holds it
+  typedef struct packed {
+    logic [2:0]                        reserved_hi;
+    logic                              failed;
+    logic                              generated;
+    logic [CELL_OUT_W-1:0]             cell_check;
+    logic [1:0]                        reserved_sig;
+    logic [SIG_NUM-1:0][SIG_OUT_W-1:0] sig_check;
+    logic [FRAME_W-1:0]                frame;
+  } mrs_stt_status_t;
 
 endpackage
