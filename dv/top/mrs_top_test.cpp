@@ -1124,10 +1124,12 @@ struct ModeOverlap {
 };
 
 // Frames back to back, each configuration committed after the block has
-// admitted the frame before it and before its own frame start arrives
-void run_back_to_back(Testbench &tb, const Scene &scene, ModeOverlap &overlap) {
+// admitted the frame before it and before its own frame start arrives. The
+// poll runs every 64 cycles
+void run_frames_committed(Testbench &tb, const Scene &scene, uint32_t ring_log,
+                          const std::function<void()> &poll) {
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
-  bring_up(tb, scene, 12);
+  bring_up(tb, scene, ring_log);
   for (uint32_t k = 0; k < frames; k++) stream_frame(tb, scene, k);
   uint32_t committed = scene.frames[0].config, next = 1;
   uint64_t next_poll = 0;
@@ -1149,12 +1151,16 @@ void run_back_to_back(Testbench &tb, const Scene &scene, ModeOverlap &overlap) {
         }
         if (tb.now() >= next_poll) {
           next_poll = tb.now() + 64;
-          overlap.poll(tb);
+          poll();
         }
         return tb.frames_done() >= frames;
       },
       40000000, "back-to-back frames");
   drain_ring(tb);
+}
+
+void run_back_to_back(Testbench &tb, const Scene &scene, ModeOverlap &overlap) {
+  run_frames_committed(tb, scene, 12, [&] { overlap.poll(tb); });
 }
 
 // TDM and DDM frames back to back in both orders and both formats
@@ -2178,41 +2184,15 @@ struct DetectionOverlap {
 // again, committed frame by frame while the frame before runs
 void test_vel_switch(Testbench &tb, const Scene &scene) {
   const uint32_t frames = static_cast<uint32_t>(scene.frames.size());
-  const uint32_t count = frames;
-  bring_up(tb, scene, 12);
-  for (uint32_t k = 0; k < count; k++) stream_frame(tb, scene, k);
   ModeOverlap angle;
   angle.mode = frame_vel;
   angle.names[0] = "feature off";
   angle.names[1] = "feature on";
   DetectionOverlap detection;
-  uint32_t committed = scene.frames[0].config, next = 1;
-  uint64_t next_poll = 0;
-  tb.run_until(
-      [&] {
-        if (next < count && mrs_model_frame_count(tb.model()) > next) {
-          tb.fail("frame " + std::to_string(next) + " started before its configuration was committed");
-          next++;
-        } else if (next < count && mrs_model_frame_count(tb.model()) == next &&
-                   tb.apb_read(MRS_REG_FRAME_NEXT) >= next && !(tb.apb_read(MRS_REG_STATUS) & 2)) {
-          const uint32_t index = scene.frames[next].config;
-          if (index != committed) {
-            std::printf("configuration %u committed for frame %u\n", index, next);
-            tb.write_config(scene.configs.at(index));
-            tb.commit(0);
-            committed = index;
-          }
-          next++;
-        }
-        if (tb.now() >= next_poll) {
-          next_poll = tb.now() + 64;
-          angle.poll(tb);
-          detection.poll(tb);
-        }
-        return tb.frames_done() >= count;
-      },
-      40000000, "back-to-back frames");
-  drain_ring(tb);
+  run_frames_committed(tb, scene, 12, [&] {
+    angle.poll(tb);
+    detection.poll(tb);
+  });
 
   std::string settings;
   for (uint32_t k = 0; k < frames; k++)
@@ -2691,10 +2671,12 @@ void latency_vel(Testbench &tb, const Scene &scene, bool at_cap) {
   stream_frame(tb, scene, 2);
   tb.run_until(watched([&] { return tb.frames_done() >= 2; }), 40000000, "frames 0 and 1");
 
-  // Clear the frame-done bit only once irq has risen. The bit is set a few
-  // cycles after the harness counts the summary, and a clear decided before
-  // that leaves it set.
-  tb.run_until(watched([&] { return tb.irq(); }), 100000, "interrupt of frame 1");
+  // Clear the frame-done bit only once CNT_FRAMES_DONE counts frame 1, which
+  // the same event sets. The bit of frame 0 keeps irq high, so waiting for irq
+  // let the clear come in the few cycles between the harness counting frame 1's
+  // summary response and the block setting the bit again.
+  tb.run_until(watched([&] { return tb.apb_read(MRS_REG_CNT_FRAMES_DONE) >= 2; }), 100000,
+               "frame-done event of frame 1");
   tb.apb_write(MRS_REG_IRQ_STATUS, 1u << MRS_IRQ_FRAME_DONE, 0);
   tb.run(4);
   check(tb, !tb.irq(), "frame-done interrupt of frames 0 and 1 cleared");
