@@ -2,28 +2,15 @@
 # Formal proof runner
 
 import argparse
-import os
 import re
 import shutil
-import signal
-import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
 
-
-# Sessions of the jobs that are running, stopped when the runner is stopped
-RUNNING = set()
-
-
-def stop(signum, frame):
-    for pid in list(RUNNING):
-        try:
-            os.killpg(pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
-    os._exit(128 + signum)
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import session  # noqa: E402
 
 
 def task_options(sby_path, task):
@@ -73,25 +60,16 @@ def run_job(job, build, sby, timeout):
     status = "ERROR"
     try:
         with open(build / f"{name}_{task}.log", "w") as log:
-            process = subprocess.Popen([sby, "-f", "-d", str(work), str(sby_file), task],
-                                       stdout=log, stderr=subprocess.STDOUT,
-                                       start_new_session=True)
-            RUNNING.add(process.pid)
-            try:
-                process.wait(timeout=timeout)
-            except subprocess.TimeoutExpired:
-                os.killpg(process.pid, signal.SIGKILL)
-                process.wait()
-                status = "TIMEOUT"
-            finally:
-                RUNNING.discard(process.pid)
+            returncode = session.run([sby, "-f", "-d", str(work), str(sby_file), task], log, timeout)
     except OSError as error:
         return name, task, "ERROR", f"cannot run {sby}: {error}", time.monotonic() - start
+    if returncode is None:
+        status = "TIMEOUT"
     if status != "TIMEOUT":
         status_file = work / "status"
         words = status_file.read_text().split() if status_file.exists() else []
         status = words[0] if words else "ERROR"
-        if status == "PASS" and process.returncode != 0:
+        if status == "PASS" and returncode != 0:
             status = "ERROR"
     return name, task, status, bound_text(mode, depth, status), time.monotonic() - start
 
@@ -108,8 +86,7 @@ def main():
 
     build = Path(args.build)
     build.mkdir(parents=True, exist_ok=True)
-    signal.signal(signal.SIGINT, stop)
-    signal.signal(signal.SIGTERM, stop)
+    session.stop_on_signals()
     print(f"== formal: {len(args.tasks)} jobs, {args.jobs} at once", flush=True)
 
     # Start the jobs in the order given and print each result as it ends

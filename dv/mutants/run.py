@@ -2,15 +2,16 @@
 """Apply each mutant of the table to a copy of the project and run its test."""
 
 import argparse
-import os
 import re
 import shutil
-import signal
 import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor, as_completed
 from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parents[1]))
+import session  # noqa: E402
 
 ROOT = Path(__file__).resolve().parents[2]
 
@@ -23,20 +24,8 @@ TEST_SECONDS = {
     "test-bf": 50, "test-ingest": 40, "formal-row": 30,
 }
 
-# Sessions of the tests that are running, stopped when the runner is stopped
-RUNNING = set()
-
 # Messages of the simulator's compiler and of the C++ compiler that end a build
 BUILD_ERROR = re.compile(r"^%Error: Exiting due to \d+ (error|warning)|^\S+:\d+:\d+: (fatal )?error:", re.M)
-
-
-def stop(signum, frame):
-    for pid in list(RUNNING):
-        try:
-            os.killpg(pid, signal.SIGKILL)
-        except ProcessLookupError:
-            pass
-    os._exit(128 + signum)
 
 
 def load(table):
@@ -77,22 +66,14 @@ def try_one(row, work, timeout):
     # session of its own, so that a time-out stops everything it started
     log = copy / "test.log"
     with log.open("wb") as sink:
-        test = subprocess.Popen(["make", row["test"], f"BUILD={copy / 'build'}", "JOBS=2"],
-                                cwd=copy, stdout=sink, stderr=subprocess.STDOUT,
-                                start_new_session=True)
-        RUNNING.add(test.pid)
-        try:
-            test.wait(timeout=timeout)
-        except subprocess.TimeoutExpired:
-            os.killpg(test.pid, signal.SIGKILL)
-            test.wait()
-            return "timeout", ""
-        finally:
-            RUNNING.discard(test.pid)
+        returncode = session.run(["make", row["test"], f"BUILD={copy / 'build'}", "JOBS=2"], sink,
+                                 timeout, cwd=copy)
+    if returncode is None:
+        return "timeout", ""
     with log.open("rb") as source:
         source.seek(max(0, log.stat().st_size - 400))
         tail = source.read().decode(errors="replace")
-    if test.returncode == 0:
+    if returncode == 0:
         return "survived", tail
 
     # A test build that fails is no kill, although the test's make fails with it
@@ -123,8 +104,7 @@ def main():
                 waived[mutant] = reason
     work = Path(args.work)
     work.mkdir(parents=True, exist_ok=True)
-    signal.signal(signal.SIGINT, stop)
-    signal.signal(signal.SIGTERM, stop)
+    session.stop_on_signals()
     print(f"mutants: running {len(rows)} rows with {args.jobs} jobs", flush=True)
 
     # Longest tests first, and each row reported as it ends
