@@ -18,3 +18,4 @@ rtl/assert/mrs_bfp_bind.sv
 -f rtl/dml/assert.f
 -f rtl/dmle/assert.f
 -f rtl/pcw/assert.f
+-f rtl/tone/assert.f

@@ -20,6 +20,7 @@ rtl/common/mrs_ram_pad_read.sv
 rtl/common/mrs_fifo.sv
 rtl/common/mrs_reset_reg.sv
 rtl/common/mrs_cmul.sv
+rtl/common/mrs_sine_rom.sv
 rtl/common/mrs_div.sv
 rtl/common/mrs_log2.sv
 rtl/common/mrs_bfp_enc_bound.sv
@@ -43,4 +44,5 @@ rtl/common/mrs_bfp_dec.sv
 -f rtl/dmle/dmle.f
 -f rtl/pcw/pcw.f
 -f rtl/vel/vel.f
+-f rtl/tone/tone.f
 rtl/top/mrs_top.sv

@@ -1,6 +1,5 @@
 rtl/doppler/mrs_doppler_pkg.sv
 rtl/doppler/mrs_doppler_twiddle_rom.sv
-rtl/doppler/mrs_doppler_sine_rom.sv
 rtl/doppler/mrs_doppler_pass_cnt.sv
 rtl/doppler/mrs_doppler_tbl.sv
 rtl/doppler/mrs_doppler_rd.sv

@@ -78,12 +78,12 @@ module mrs_doppler_rot
   for (genvar rail = 0; rail < RAILS; rail++) begin : g_table
     assign cos_index[rail] = QUARTER - coarse_q[rail];
 
-    mrs_doppler_sine_rom u_sin_rom (
+    mrs_sine_rom u_sin_rom (
       .index(coarse_q[rail]),
       .value(rom_sin[rail])
     );
 
-    mrs_doppler_sine_rom u_cos_rom (
+    mrs_sine_rom u_cos_rom (
       .index(cos_index[rail]),
       .value(rom_cos[rail])
     );

@@ -1,0 +1,2 @@
+rtl/tone/mrs_tone_chk.sv
+rtl/tone/mrs_tone_bind.sv
