@@ -54,6 +54,9 @@ module mrs_cfar
   logic     [     RANK_W-1:0] os_rank;
   logic     [    SCALE_W-1:0] scale;
   logic     [    REACH_W-1:0] reach;
+  logic                       tone_on;
+  logic     [    RANGE_W-1:0] tone_range;
+  logic     [  DOPPLER_W-1:0] tone_doppler;
 
   // Pass control
   state_e                     state;
@@ -105,6 +108,12 @@ module mrs_cfar
   logic                       list_wr;
   logic     [  DET_IDX_W-1:0] list_addr;
 
+  // Tone cell in the first pass and in the final list
+  logic                       tone_cell;
+  logic                       tone_seen;
+  logic                       tone_listed;
+  logic                       tone_dropped;
+
   // Velocity passes
   logic                       vel_enabled;
   logic                       vel_no_map;
@@ -122,6 +131,9 @@ module mrs_cfar
       train_doppler <= TRAIN_W'(1);
       os_rank       <= '0;
       scale         <= '0;
+      tone_on       <= 1'b0;
+      tone_range    <= '0;
+      tone_doppler  <= '0;
     end else if (stage.start) begin
       n_range       <= cfg.ctx[stage.slot].n_range;
       os_mode       <= cfg.ctx[stage.slot].cfar_os;
@@ -131,6 +143,9 @@ module mrs_cfar
       train_doppler <= clamp_train(cfg.ctx[stage.slot].cfar_train_doppler);
       os_rank       <= cfg.ctx[stage.slot].cfar_os_k;
       scale         <= cfg.ctx[stage.slot].cfar_scale;
+      tone_on       <= cfg.ctx[stage.slot].tone_add || cfg.ctx[stage.slot].generated;
+      tone_range    <= cfg.ctx[stage.slot].check_range;
+      tone_doppler  <= cfg.ctx[stage.slot].check_doppler;
     end
   end
 
@@ -239,29 +254,30 @@ module mrs_cfar
                       || (state == ST_FINAL));
 
   mrs_cfar_vel u_vel (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .stage_start  (stage.start),
-    .stage_vel    (cfg.ctx[stage.slot].vel),
-    .stage_aborted(stage.aborted),
-    .enabled      (vel_enabled),
-    .no_map       (vel_no_map),
-    .start        (vel_start),
-    .length       (length),
-    .finished     (vel_finished),
-    .list_rd      (vel_rd),
-    .list_rd_addr (vel_rd_addr),
-    .list_req     (vel_req),
-    .res_wr       (res_wr),
-    .res_wr_addr  (res_wr_addr),
-    .res_wr_data  (res_wr_data),
-    .scan_start   (dilate_start),
-    .scan_rd      (dilate_rd),
-    .scan_last    (dilate_last),
-    .scan_row     (rd_row),
-    .scan_col     (rd_col),
-    .map_entry    (role_data[REACH]),
-    .vel          (vel)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .stage_start    (stage.start),
+    .stage_vel      (cfg.ctx[stage.slot].vel),
+    .stage_aborted  (stage.aborted),
+    .stage_generated(cfg.ctx[stage.slot].generated),
+    .enabled        (vel_enabled),
+    .no_map         (vel_no_map),
+    .start          (vel_start),
+    .length         (length),
+    .finished       (vel_finished),
+    .list_rd        (vel_rd),
+    .list_rd_addr   (vel_rd_addr),
+    .list_req       (vel_req),
+    .res_wr         (res_wr),
+    .res_wr_addr    (res_wr_addr),
+    .res_wr_data    (res_wr_data),
+    .scan_start     (dilate_start),
+    .scan_rd        (dilate_rd),
+    .scan_last      (dilate_last),
+    .scan_row       (rd_row),
+    .scan_col       (rd_col),
+    .map_entry      (role_data[REACH]),
+    .vel            (vel)
   );
 
   // Map scan
@@ -431,6 +447,30 @@ module mrs_cfar
     end
   end
 
+  // Note the tone cell found by the first pass and kept by the final one.
+  // Both passes find the same detections, so a miss in the final list is a drop.
+  assign tone_cell = tone_on && cell_hit && (cell_det.range == tone_range)
+                  && (cell_det.doppler == tone_doppler);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tone_seen   <= 1'b0;
+      tone_listed <= 1'b0;
+    end else if (stage.start) begin
+      tone_seen   <= 1'b0;
+      tone_listed <= 1'b0;
+    end else begin
+      if (tone_cell && (state == ST_FIRST)) begin
+        tone_seen <= 1'b1;
+      end
+      if (tone_cell && list_wr && (state == ST_FINAL)) begin
+        tone_listed <= 1'b1;
+      end
+    end
+  end
+
+  assign tone_dropped = tone_seen && !tone_listed && (total > DET_CNT_W'(DET_MAX));
+
   // List and its stream
   assign length = (total > DET_CNT_W'(DET_MAX)) ? LEN_W'(DET_MAX) : LEN_W'(total);
 
@@ -453,6 +493,7 @@ module mrs_cfar
     .drops       (drops),
     .vel_on      (vel_enabled),
     .vel_no_map  (vel_no_map),
+    .tone_dropped(tone_dropped),
     .det         (det)
   );
 

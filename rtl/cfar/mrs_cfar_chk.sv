@@ -25,6 +25,7 @@ module mrs_cfar_chk
   input logic         [DET_CNT_W-1:0] total,
   input logic         [DET_CNT_W-1:0] drops,
   input logic                         walk_done,
+  input logic                         tone_on,
   input logic                         det_valid,
   input logic                         det_ready,
   input mrs_det_msg_t                 det_data
@@ -91,10 +92,15 @@ module mrs_cfar_chk
   a_entry_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_valid && !det_data.is_end |-> (det_data.total == '0) && (det_data.drops == '0)
-                                      && !det_data.vel_no_map);
+                                      && !det_data.vel_no_map && !det_data.tone_dropped);
   a_end_fields :
   assert property (@(posedge clk) disable iff (!rst_n)
     det_valid && det_data.is_end |-> (det_data.det == '0) && (det_data.vel == '0));
+
+  // A dropped tone cell needs the tone and an overflow
+  a_tone_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    det_valid && det_data.tone_dropped |-> tone_on && (det_data.drops != '0));
 
   // Scan restarts only between passes
   a_pass_start :

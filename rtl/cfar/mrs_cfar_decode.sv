@@ -3,12 +3,12 @@
 module mrs_cfar_decode
   import mrs_pkg::*;
 #(
-  localparam int unsigned SIG_W   = NCI_MANT_W + 1,
-  localparam int unsigned SHIFT_W = NCI_EXP_W
+  localparam int unsigned SIGNIFICAND_W = NCI_MANT_W + 1,
+  localparam int unsigned SHIFT_W       = NCI_EXP_W
 ) (
-  input  logic [  NCI_W-1:0] entry,
-  output logic [  SIG_W-1:0] significand,
-  output logic [SHIFT_W-1:0] shift
+  input  logic [        NCI_W-1:0] entry,
+  output logic [SIGNIFICAND_W-1:0] significand,
+  output logic [      SHIFT_W-1:0] shift
 );
 
   logic [ NCI_EXP_W-1:0] exponent;

@@ -9,9 +9,9 @@ module mrs_cfar_detect
   localparam int unsigned SUM_W = 47,
   localparam int unsigned SCALE_W = 16,
   localparam int unsigned PROD_W = SUM_W + SCALE_W,
-  localparam int unsigned SIG_W = NCI_MANT_W + 1,
+  localparam int unsigned SIGNIFICAND_W = NCI_MANT_W + 1,
   localparam int unsigned SHIFT_W = NCI_EXP_W,
-  localparam int unsigned CELL_W = SIG_W + COUNT_W - 1,
+  localparam int unsigned CELL_W = SIGNIFICAND_W + COUNT_W - 1,
   localparam int unsigned LOG_W = 10,
   localparam int unsigned MEAN_W = PROD_W - SCALE_W,
   localparam int unsigned POS_W = 6,
@@ -117,10 +117,10 @@ module mrs_cfar_detect
   logic  [  SUM_W-1:0] base;
   logic  [SCALE_W-1:0] recip;
   logic  [COUNT_W-1:0] count_q;
-  logic  [  SIG_W-1:0] stat_sig;
+  logic  [SIGNIFICAND_W-1:0] stat_sig;
   logic  [SHIFT_W-1:0] stat_shift;
   logic  [  LIN_W-1:0] stat_power;
-  logic  [  SIG_W-1:0] cell_sig;
+  logic  [SIGNIFICAND_W-1:0] cell_sig;
   logic  [SHIFT_W-1:0] cell_shift;
   logic  [  LOG_W-1:0] cell_log;
   late_t               late_q               [ LATE];
@@ -202,12 +202,12 @@ module mrs_cfar_detect
 
   // Log of the cell, 16 for each place of shift above that of the significand
   localparam int unsigned LOG_FRAC_W = 4;
-  localparam int unsigned SIG_LOG_W = $clog2(SIG_W) + LOG_FRAC_W + 1;
+  localparam int unsigned SIG_LOG_W = $clog2(SIGNIFICAND_W) + LOG_FRAC_W + 1;
 
   logic [SIG_LOG_W-1:0] cell_sig_log;
 
   mrs_log2 #(
-    .IN_W(SIG_W)
+    .IN_W(SIGNIFICAND_W)
   ) u_cell_log (
     .value(cell_sig),
     .log2 (cell_sig_log)
@@ -250,7 +250,7 @@ module mrs_cfar_detect
     late_q[0].order_stat  <= select_q.order_stat;
     late_q[0].cell_log    <= select_q.cell_log;
     late_q[0].cell_shift  <= select_q.cell_shift;
-    late_q[0].cell_scaled <= CELL_W'(select_q.cell_scaled[SIG_W-1:0] * count_q);
+    late_q[0].cell_scaled <= CELL_W'(select_q.cell_scaled[SIGNIFICAND_W-1:0] * count_q);
     for (int i = 1; i < LATE; i++) begin
       late_q[i] <= late_q[i-1];
     end
@@ -311,7 +311,7 @@ module mrs_cfar_detect
   end
 
   // Log of the noise entry
-  logic [    SIG_W-1:0] noise_sig;
+  logic [SIGNIFICAND_W-1:0] noise_sig;
   logic [  SHIFT_W-1:0] noise_shift;
   logic [SIG_LOG_W-1:0] noise_sig_log;
 
@@ -322,7 +322,7 @@ module mrs_cfar_detect
   );
 
   mrs_log2 #(
-    .IN_W(SIG_W)
+    .IN_W(SIGNIFICAND_W)
   ) u_noise_log (
     .value(noise_sig),
     .log2 (noise_sig_log)

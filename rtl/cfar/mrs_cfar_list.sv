@@ -34,6 +34,7 @@ module mrs_cfar_list
   input logic            [DET_CNT_W-1:0] drops,
   input logic                            vel_on,
   input logic                            vel_no_map,
+  input logic                            tone_dropped,
         mrs_hs_if.source                 det
 );
 
@@ -62,6 +63,7 @@ module mrs_cfar_list
   logic         [ DET_IDX_W-1:0] res_addr;
   logic                          send_vel;
   logic                          send_no_map;
+  logic                          send_tone_dropped;
   mrs_det_msg_t                  push_msg;
   logic                          push;
   logic                          fifo_ready;
@@ -121,20 +123,22 @@ module mrs_cfar_list
   // Read entries in order, then the end marker
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state       <= SEND_IDLE;
-      rd_next     <= '0;
-      rd_pending  <= 1'b0;
-      send_vel    <= 1'b0;
-      send_no_map <= 1'b0;
+      state             <= SEND_IDLE;
+      rd_next           <= '0;
+      rd_pending        <= 1'b0;
+      send_vel          <= 1'b0;
+      send_no_map       <= 1'b0;
+      send_tone_dropped <= 1'b0;
     end else begin
       rd_pending <= rd_issue;
       case (state)
         SEND_IDLE: begin
           if (send) begin
-            state       <= SEND_ENTRIES;
-            rd_next     <= '0;
-            send_vel    <= vel_on;
-            send_no_map <= vel_no_map;
+            state             <= SEND_ENTRIES;
+            rd_next           <= '0;
+            send_vel          <= vel_on;
+            send_no_map       <= vel_no_map;
+            send_tone_dropped <= tone_dropped;
           end
         end
         SEND_ENTRIES: begin
@@ -166,10 +170,11 @@ module mrs_cfar_list
         push_msg.vel = rd_res;
       end
     end else begin
-      push_msg.is_end     = 1'b1;
-      push_msg.vel_no_map = send_no_map;
-      push_msg.total      = total;
-      push_msg.drops      = drops;
+      push_msg.is_end       = 1'b1;
+      push_msg.vel_no_map   = send_no_map;
+      push_msg.tone_dropped = send_tone_dropped;
+      push_msg.total        = total;
+      push_msg.drops        = drops;
     end
   end
 

@@ -15,6 +15,7 @@ module mrs_cfar_vel
   input  logic stage_start,
   input  logic stage_vel,
   input  logic stage_aborted,
+  input  logic stage_generated,
   output logic enabled,
   output logic no_map,
 
@@ -50,6 +51,7 @@ module mrs_cfar_vel
   } state_e;
 
   state_e                         state;
+  logic                           generated;
   logic         [      LEN_W-1:0] issued;
   logic         [      LEN_W-1:0] received;
   logic                           rd_pending;
@@ -68,11 +70,13 @@ module mrs_cfar_vel
   // Latch the feature, and whether the frame has a usable kept map
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      enabled <= 1'b0;
-      no_map  <= 1'b0;
+      enabled   <= 1'b0;
+      no_map    <= 1'b0;
+      generated <= 1'b0;
     end else if (stage_start) begin
-      enabled <= stage_vel && !stage_aborted;
-      no_map  <= stage_vel && stage_aborted;
+      enabled   <= stage_vel && !stage_aborted;
+      no_map    <= stage_vel && stage_aborted;
+      generated <= stage_generated;
     end else if (start) begin
       no_map <= vel.no_map;
     end
@@ -84,7 +88,7 @@ module mrs_cfar_vel
   assign list_rd       = (state == VEL_QUERY) && (issued != length) && room;
   assign list_rd_addr  = issued[DET_IDX_W-1:0];
   assign answered      = (state == VEL_QUERY) && (received == length);
-  assign scan_start    = answered;
+  assign scan_start    = answered && !generated;
 
   // Pass sequence: requests and results, map scan, then the kept map tagged
   always_ff @(posedge clk) begin
@@ -96,7 +100,7 @@ module mrs_cfar_vel
       finished   <= 1'b0;
     end else begin
       rd_pending <= list_rd;
-      finished   <= (state == VEL_WAIT) && vel.dilate_done;
+      finished   <= ((state == VEL_WAIT) && vel.dilate_done) || (answered && generated);
       case (state)
         VEL_IDLE: begin
           if (start) begin
@@ -112,8 +116,9 @@ module mrs_cfar_vel
           if (res_wr) begin
             received <= received + 1'b1;
           end
+          // A generated frame leaves the kept map alone and runs no dilation pass
           if (answered) begin
-            state <= VEL_DILATE;
+            state <= generated ? VEL_IDLE : VEL_DILATE;
           end
         end
         VEL_DILATE: begin

@@ -14,6 +14,7 @@ module mrs_cfar_vel_chk
   input logic                      stage_done,
   input logic                      stage_vel,
   input logic                      stage_aborted,
+  input logic                      stage_generated,
   input logic     [    ROWS_W-1:0] stage_rows,
   input logic                      angle_start,
   input logic                      nci_wr,
@@ -50,6 +51,7 @@ module mrs_cfar_vel_chk
   logic                         start_q;
   logic                         frame_vel;
   logic                         frame_on;
+  logic                         frame_dilate;
   logic                         frame_aborted;
   logic         [   ROWS_W-1:0] frame_rows;
   logic                         frame_no_map;
@@ -68,8 +70,9 @@ module mrs_cfar_vel_chk
   logic                         det_take;
   logic                         unused_det;
 
-  // The SNR, the streamed entry and the counts belong to the list checker
-  assign unused_det = ^{list_det.snr, det_data.det, det_data.total, det_data.drops};
+  // The SNR, the streamed entry, the counts and the tone drop belong to the list checker
+  assign unused_det = ^{list_det.snr, det_data.det, det_data.total, det_data.drops,
+                       det_data.tone_dropped};
 
   assign req_take   = req_valid && req_ready;
   assign det_take   = det_valid && det_ready;
@@ -100,6 +103,7 @@ module mrs_cfar_vel_chk
       start_q       <= 1'b0;
       frame_vel     <= 1'b0;
       frame_on      <= 1'b0;
+      frame_dilate  <= 1'b0;
       frame_aborted <= 1'b0;
       frame_rows    <= '0;
       frame_no_map  <= 1'b0;
@@ -114,6 +118,7 @@ module mrs_cfar_vel_chk
       if (stage_start) begin
         frame_vel     <= stage_vel;
         frame_on      <= stage_vel && !stage_aborted;
+        frame_dilate  <= stage_vel && !stage_aborted && !stage_generated;
         frame_aborted <= stage_aborted;
         frame_rows    <= stage_rows;
         requests      <= '0;
@@ -179,7 +184,7 @@ module mrs_cfar_vel_chk
 
   // Dilation cells after the last result, in scan order with the last one marked
   a_cell_in_pass :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> vel_pass && frame_on);
+  assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> vel_pass && frame_dilate);
   a_cell_after_results :
   assert property (@(posedge clk) disable iff (!rst_n)
     cell_valid |-> (requests == 32'(length)) && (results == 32'(length)));
@@ -193,17 +198,19 @@ module mrs_cfar_vel_chk
   // pass would wait for it without end otherwise
   a_dilate_done_after_cells :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dilate_done |-> frame_on && (cells == cells_all));
+    dilate_done |-> frame_dilate && (cells == cells_all));
 
-  // Stage done only after both passes and the kept map
+  // Stage done only after both passes and the kept map, or after the
+  // disambiguation pass alone in a generated frame
   a_done_after_passes :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage_done && frame_on |-> dilated && (requests == 32'(length)) && (results == requests));
+    stage_done && frame_on |-> (dilated || !frame_dilate) && (requests == 32'(length))
+                               && (results == requests));
   a_done_quiet :
   assert property (@(posedge clk) disable iff (!rst_n)
     stage_done |-> !vel_pass && !req_valid && !cell_valid && (results == requests));
   a_off_no_cells :
-  assert property (@(posedge clk) disable iff (!rst_n) stage_done && !frame_on |-> cells == '0);
+  assert property (@(posedge clk) disable iff (!rst_n) stage_done && !frame_dilate |-> cells == '0);
 
   // Stream: results in list order for the feature on, zero fields otherwise
   a_entry_vel :

@@ -211,6 +211,7 @@ module mrs_snap
   logic          [  DET_CNT_W-1:0] end_total_q;
   logic          [  DET_CNT_W-1:0] end_drops_q;
   logic                            end_no_map_q;
+  logic                            end_tone_dropped_q;
   logic                            end_push;
 
   // Latch the cube slot, table set and cube format of the frame
@@ -668,9 +669,10 @@ module mrs_snap
 
   always_ff @(posedge clk) begin
     if (det_take && det_msg.is_end) begin
-      end_total_q  <= det_msg.total;
-      end_drops_q  <= det_msg.drops;
-      end_no_map_q <= det_msg.vel_no_map;
+      end_total_q        <= det_msg.total;
+      end_drops_q        <= det_msg.drops;
+      end_no_map_q       <= det_msg.vel_no_map;
+      end_tone_dropped_q <= det_msg.tone_dropped;
     end
   end
 
@@ -681,10 +683,11 @@ module mrs_snap
   always_comb begin
     meta_in = '0;
     if (end_push) begin
-      meta_in.is_end     = 1'b1;
-      meta_in.vel_no_map = end_no_map_q;
-      meta_in.total      = end_total_q;
-      meta_in.drops      = end_drops_q;
+      meta_in.is_end       = 1'b1;
+      meta_in.vel_no_map   = end_no_map_q;
+      meta_in.tone_dropped = end_tone_dropped_q;
+      meta_in.total        = end_total_q;
+      meta_in.drops        = end_drops_q;
     end else begin
       meta_in.det          = slot_det_q[read_ptr_q];
       meta_in.vel          = slot_vel_q[read_ptr_q];

@@ -61,6 +61,8 @@ bind mrs_snap mrs_snap_chk #(
   .meta_read_error (meta_in.read_error),
   .meta_vel        (meta_in.vel),
   .meta_no_map     (meta_in.vel_no_map),
+  .det_tone_drop   (det_msg.tone_dropped),
+  .meta_tone_drop  (meta_in.tone_dropped),
   .r1_valid        (r1_valid_q),
   .r1_rotate       (r1_rotate_q),
   .r1_wraps        (r1_wraps_q),

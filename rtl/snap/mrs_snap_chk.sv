@@ -63,6 +63,8 @@ module mrs_snap_chk
   input logic                          meta_read_error,
   input mrs_vel_res_t                  meta_vel,
   input logic                          meta_no_map,
+  input logic                          det_tone_drop,
+  input logic                          meta_tone_drop,
   input logic                          r1_valid,
   input logic                          r1_rotate,
   input logic         [  VEL_KS_W-1:0] r1_wraps,
@@ -83,6 +85,7 @@ module mrs_snap_chk
   logic         [ VEL_PTR_W-1:0] list_head_q;
   logic         [ VEL_PTR_W-1:0] list_tail_q;
   logic                          list_no_map_q;
+  logic                          list_tone_dropped_q;
   logic                          rotate_expect_q;
   logic         [  VEL_KS_W-1:0] wraps_expect_q;
   mrs_vel_res_t                  list_head;
@@ -233,7 +236,8 @@ module mrs_snap_chk
       list_vel_q[list_tail_q] <= det_vel;
     end
     if (det_valid && det_ready && det_end) begin
-      list_no_map_q <= det_no_map;
+      list_no_map_q       <= det_no_map;
+      list_tone_dropped_q <= det_tone_drop;
     end
   end
 
@@ -245,6 +249,11 @@ module mrs_snap_chk
   a_meta_end_vel :
   assert property (@(posedge clk) disable iff (!rst_n)
     meta_push && meta_end |-> meta_vel == '0 && meta_no_map == list_no_map_q);
+
+  // The tone drop travels on the end marker only
+  a_meta_tone_dropped :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    meta_push |-> meta_tone_drop == (meta_end && list_tone_dropped_q));
 
   // Elements of a detection are rotated exactly when its frame is a TDM frame
   // with the feature on, it is resolved with a nonzero count and its snapshot

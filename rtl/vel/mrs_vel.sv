@@ -13,22 +13,31 @@ module mrs_vel
 
   // Settings of the frame, taken at the start of its detection stage
   typedef struct packed {
-    logic [VEL_K_W-1:0]      k_max;
-    logic [VEL_RHO_W-1:0]    rho;
-    logic [VEL_MU_W-1:0]     mu;
-    logic [VEL_MARGIN_W-1:0] cand_margin;
-    logic [VEL_MARGIN_W-1:0] gain;
-    logic [VEL_MARGIN_W-1:0] weak_margin;
-    logic [ROWS_W-1:0]       rows;
-    logic [FRAME_W-1:0]      frame;
+    logic [VEL_K_W-1:0]         k_max;
+    logic [VEL_RHO_W-1:0]       rho;
+    logic [VEL_MU_W-1:0]        mu;
+    logic [VEL_MARGIN_W-1:0]    cand_margin;
+    logic [VEL_MARGIN_W-1:0]    gain;
+    logic [VEL_MARGIN_W-1:0]    weak_margin;
+    logic [ROWS_W-1:0]          rows;
+    logic [FRAME_W-1:0]         stream;
+    logic                       tone;
+    logic [RANGE_W-1:0]         tone_range;
+    logic [DOPPLER_W-1:0]       tone_doppler;
+    logic signed [VEL_KS_W-1:0] tone_k;
   } setting_t;
 
-  setting_t setting;
-  logic     enable;
-  logic     odd;
+  setting_t           setting;
+  logic               enable;
+  logic               generated;
+  logic [FRAME_W-1:0] stream;
+  logic               odd;
 
-  assign enable = cfg.ctx[stage.slot].vel;
-  assign odd    = stage.frame[0];
+  // Generated frames are not counted, so the stream count picks the pair
+  assign enable    = cfg.ctx[stage.slot].vel;
+  assign generated = cfg.ctx[stage.slot].generated;
+  assign stream    = cfg.ctx[stage.slot].stream_count;
+  assign odd       = stream[0];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -42,7 +51,11 @@ module mrs_vel
           gain: cfg.ctx[stage.slot].vel_gain,
           weak_margin: cfg.ctx[stage.slot].vel_weak,
           rows: cfg.ctx[stage.slot].n_range,
-          frame: stage.frame
+          stream: stream,
+          tone: cfg.ctx[stage.slot].tone_add || generated,
+          tone_range: cfg.ctx[stage.slot].check_range,
+          tone_doppler: cfg.ctx[stage.slot].check_doppler,
+          tone_k: cfg.ctx[stage.slot].check_k
       };
     end
   end
@@ -56,7 +69,8 @@ module mrs_vel
   logic               dilate_busy;
   logic               dilate_finish;
 
-  assign usable = enable && !stage.aborted && tag_valid && (tag_frame + FRAME_W'(1) == stage.frame);
+  assign usable = enable && !stage.aborted && !generated && tag_valid
+               && (tag_frame + FRAME_W'(1) == stream);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -68,13 +82,13 @@ module mrs_vel
       if (stage.start) begin
         vel.no_map <= !usable;
       end
-      if (stage.start && (stage.aborted || !enable)) begin
+      if (stage.start && !generated && (stage.aborted || !enable)) begin
         tag_valid <= 1'b0;
       end else if (dilate_start) begin
         tag_valid <= 1'b0;
       end else if (dilate_finish) begin
         tag_valid <= 1'b1;
-        tag_frame <= setting.frame;
+        tag_frame <= setting.stream;
         tag_rows  <= setting.rows;
       end
     end
@@ -89,30 +103,34 @@ module mrs_vel
   mrs_vel_hyp_t                   hyp;
 
   mrs_vel_hyp u_hyp (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .usable     (!vel.no_map),
-    .k_max      (setting.k_max),
-    .rho        (setting.rho),
-    .mu         (setting.mu),
-    .cand_margin(setting.cand_margin),
-    .gain       (setting.gain),
-    .rows       (tag_rows),
-    .hold       (dilate_busy || vel.cell_valid || vel.dilate_done),
-    .req_valid  (vel.req_valid),
-    .req_ready  (vel.req_ready),
-    .req        (vel.req),
-    .rd_en      (rd_en),
-    .rd_addr    (rd_addr),
-    .rd_lane    (rd_lane),
-    .hyp_valid  (hyp_valid),
-    .hyp        (hyp)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .usable      (!vel.no_map),
+    .k_max       (setting.k_max),
+    .rho         (setting.rho),
+    .mu          (setting.mu),
+    .cand_margin (setting.cand_margin),
+    .gain        (setting.gain),
+    .rows        (tag_rows),
+    .tone_on     (setting.tone),
+    .tone_range  (setting.tone_range),
+    .tone_doppler(setting.tone_doppler),
+    .hold        (dilate_busy || vel.cell_valid || vel.dilate_done),
+    .req_valid   (vel.req_valid),
+    .req_ready   (vel.req_ready),
+    .req         (vel.req),
+    .rd_en       (rd_en),
+    .rd_addr     (rd_addr),
+    .rd_lane     (rd_lane),
+    .hyp_valid   (hyp_valid),
+    .hyp         (hyp)
   );
 
   mrs_vel_score u_score (
     .clk        (clk),
     .rst_n      (rst_n),
     .weak_margin(setting.weak_margin),
+    .tone_k     (setting.tone_k),
     .hyp_valid  (hyp_valid),
     .hyp        (hyp),
     .rd_data    (rd_data),

@@ -11,9 +11,16 @@ module mrs_vel_chk
   input logic               stage_start,
   input logic               stage_aborted,
   input logic               stage_enable,
+  input logic               stage_generated,
   input logic [ ROWS_W-1:0] rows,
   input logic [VEL_K_W-1:0] k_max,
-  input logic [FRAME_W-1:0] frame,
+  input logic [FRAME_W-1:0] stream,
+
+  // Tone cell of the frame
+  input logic                        tone_on,
+  input logic        [  RANGE_W-1:0] tone_range,
+  input logic        [DOPPLER_W-1:0] tone_doppler,
+  input logic signed [ VEL_KS_W-1:0] tone_k,
 
   // Link to CFAR
   input logic                         req_valid,
@@ -61,8 +68,12 @@ module mrs_vel_chk
     .data (req)
   );
 
-  // Note the cycle in which every accepted request's result is due
+  // Note the cycle in which every accepted request's result is due, and
+  // whether it is the tone cell, which takes one step
   logic        accept;
+  logic        accept_tone;
+  logic        head_tone;
+  logic        tone_of     [IN_FLIGHT];
   logic [31:0] now;
   logic [31:0] span;
   logic [31:0] accepted;
@@ -72,9 +83,11 @@ module mrs_vel_chk
   logic [31:0] outstanding;
 
   assign accept      = req_valid && req_ready;
-  assign span        = no_map ? 32'd1 : 32'(2 * k_max + 1);
+  assign accept_tone = tone_on && (req.range == tone_range) && (req.doppler == tone_doppler);
+  assign span        = (no_map || accept_tone) ? 32'd1 : 32'(2 * k_max + 1);
   assign outstanding = accepted - returned;
   assign head_due    = due[returned[SLOT_W-1:0]];
+  assign head_tone   = tone_of[returned[SLOT_W-1:0]];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -94,7 +107,8 @@ module mrs_vel_chk
 
   always_ff @(posedge clk) begin
     if (accept) begin
-      due[accepted[SLOT_W-1:0]] <= now + span + 32'(RESULT_LATENCY);
+      due[accepted[SLOT_W-1:0]]     <= now + span + 32'(RESULT_LATENCY);
+      tone_of[accepted[SLOT_W-1:0]] <= accept_tone;
     end
   end
 
@@ -117,16 +131,18 @@ module mrs_vel_chk
 
   // Result fields
   a_zero_without_map :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid && no_map |-> res == '0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && no_map && !head_tone |-> res == '0);
+  a_tone_result :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && head_tone |-> res.resolved && !res.weak_rival && res.k == tone_k);
   a_result_kind :
   assert property (@(posedge clk) disable iff (!rst_n)
     res_valid |-> !(res.resolved && res.weak_rival) && (res.resolved || res.k == '0));
   a_result_range :
-  assert property (@(posedge clk) disable iff (!rst_n) res_valid |-> res.k <= $signed(
-      {1'b0, k_max}
-  ) && res.k >= -$signed(
-      {1'b0, k_max}
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+    res_valid && !head_tone |-> res.k <= $signed({1'b0, k_max})
+                                && res.k >= -$signed({1'b0, k_max}));
   a_result_only_valid :
   assert property (@(posedge clk) disable iff (!rst_n) !res_valid |-> res == '0);
 
@@ -195,7 +211,7 @@ module mrs_vel_chk
     if (!rst_n) begin
       frame_on <= 1'b0;
     end else if (stage_start) begin
-      frame_on <= stage_enable && !stage_aborted;
+      frame_on <= stage_enable && !stage_aborted && !stage_generated;
     end
   end
 
@@ -211,10 +227,33 @@ module mrs_vel_chk
   assert property (@(posedge clk) disable iff (!rst_n) dilate_busy |-> !tag_valid);
   a_tag_set_at_done :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dilate_done |-> tag_valid && tag_frame == frame && tag_rows == rows);
+    dilate_done |-> tag_valid && tag_frame == stream && tag_rows == rows);
   a_tag_cleared_off :
   assert property (@(posedge clk) disable iff (!rst_n)
-    stage_start && (stage_aborted || !stage_enable) |=> !tag_valid);
+    stage_start && !stage_generated && (stage_aborted || !stage_enable) |=> !tag_valid);
+
+  // A generated frame leaves the kept map and its tag alone
+  logic generated_on;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      generated_on <= 1'b0;
+    end else if (stage_start) begin
+      generated_on <= stage_generated;
+    end
+  end
+
+  a_generated_no_map :
+  assert property (@(posedge clk) disable iff (!rst_n) stage_start && stage_generated |=> no_map);
+  a_generated_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    generated_on |-> !wr_en && !rd_en && !cell_valid && !dilate_busy && !dilate_done);
+  a_generated_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    generated_on && !stage_start |=> $stable({tag_valid, tag_frame, tag_rows}));
+  a_generated_start_tag :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    stage_start && stage_generated |=> $stable({tag_valid, tag_frame, tag_rows}));
   a_no_map_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n) stage_start && !tag_valid |=> no_map);
 

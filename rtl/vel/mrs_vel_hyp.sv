@@ -18,6 +18,11 @@ module mrs_vel_hyp
   input logic [VEL_MARGIN_W-1:0] gain,
   input logic [      ROWS_W-1:0] rows,
 
+  // Tone cell of a frame with the tone on
+  input logic                    tone_on,
+  input logic [     RANGE_W-1:0] tone_range,
+  input logic [   DOPPLER_W-1:0] tone_doppler,
+
   // Requests, refused while hold is high
   input  logic         hold,
   input  logic         req_valid,
@@ -38,22 +43,26 @@ module mrs_vel_hyp
   logic                        busy;
   logic                        at_last;
   logic                        accept;
+  logic                        tone;
   logic signed  [VEL_KS_W-1:0] k;
   logic signed  [VEL_KS_W-1:0] k_limit;
   mrs_vel_req_t                det;
 
   assign k_limit   = VEL_KS_W'(k_max);
-  assign at_last   = busy && (!usable || (k == k_limit));
+  assign at_last   = busy && (!usable || tone || (k == k_limit));
   assign req_ready = rst_n && !hold && (!busy || at_last);
   assign accept    = req_valid && req_ready;
 
+  // The tone cell takes one step and reads nothing
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy <= 1'b0;
+      tone <= 1'b0;
       k    <= '0;
       det  <= '0;
     end else if (accept) begin
       busy <= 1'b1;
+      tone <= tone_on && (req.range == tone_range) && (req.doppler == tone_doppler);
       k    <= '0;
       det  <= req;
     end else if (at_last) begin
@@ -93,10 +102,11 @@ module mrs_vel_hyp
   end
 
   always_ff @(posedge clk) begin
-    side_q[0].read          <= usable;
+    side_q[0].read          <= usable && !tone;
     side_q[0].range         <= det.range;
     side_q[0].hyp.first     <= (k == '0);
     side_q[0].hyp.last      <= at_last;
+    side_q[0].hyp.tone      <= tone;
     side_q[0].hyp.in_range  <= 1'b0;
     side_q[0].hyp.k         <= k;
     side_q[0].hyp.threshold <= THRESH_W'(det.noise) + THRESH_W'(cand_margin);

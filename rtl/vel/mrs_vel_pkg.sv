@@ -30,6 +30,7 @@ package mrs_vel_pkg;
   typedef struct packed {
     logic                       first;
     logic                       last;
+    logic                       tone;
     logic                       in_range;
     logic signed [VEL_KS_W-1:0] k;
     logic [THRESH_W-1:0]        threshold;

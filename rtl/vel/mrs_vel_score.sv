@@ -7,6 +7,7 @@ module mrs_vel_score
   input logic                    clk,
   input logic                    rst_n,
   input logic [VEL_MARGIN_W-1:0] weak_margin,
+  input logic signed [VEL_KS_W-1:0] tone_k,
 
   // Hypothesis at its read, entry KEPT_LATENCY cycles later
   input logic                     hyp_valid,
@@ -48,6 +49,7 @@ module mrs_vel_score
   typedef struct packed {
     logic                       first;
     logic                       last;
+    logic                       tone;
     logic                       cand;
     logic signed [VEL_KS_W-1:0] k;
   } mark_t;
@@ -75,6 +77,7 @@ module mrs_vel_score
   always_ff @(posedge clk) begin
     diff_mark_q.first <= wait_q[HERE].first;
     diff_mark_q.last  <= wait_q[HERE].last;
+    diff_mark_q.tone  <= wait_q[HERE].tone;
     diff_mark_q.cand  <= THRESH_W'(entry) > wait_q[HERE].threshold;
     diff_mark_q.k     <= wait_q[HERE].k;
     diff_q            <= DIFF_W'(entry) + wait_q[HERE].offset;
@@ -93,6 +96,7 @@ module mrs_vel_score
   logic        [ SCORE_W-1:0] rival_q;
   logic signed [VEL_KS_W-1:0] best_k_q;
   logic                       closed_q;
+  logic                       closed_tone_q;
   logic                       have_best;
   logic                       have_rival;
   logic                       better;
@@ -123,6 +127,10 @@ module mrs_vel_score
   end
 
   always_ff @(posedge clk) begin
+    closed_tone_q <= score_mark_q.tone;
+  end
+
+  always_ff @(posedge clk) begin
     if (score_valid_q && score_mark_q.cand) begin
       if (better) begin
         best_q   <= score_q;
@@ -138,6 +146,7 @@ module mrs_vel_score
   logic                       gap_valid_q;
   logic                       gap_best_q;
   logic                       gap_rival_q;
+  logic                       gap_tone_q;
   logic signed [VEL_KS_W-1:0] gap_k_q;
   logic        [ SCORE_W-1:0] gap_q;
 
@@ -152,23 +161,33 @@ module mrs_vel_score
   always_ff @(posedge clk) begin
     gap_best_q  <= have_best_q;
     gap_rival_q <= have_rival_q;
+    gap_tone_q  <= closed_tone_q;
     gap_k_q     <= best_k_q;
     gap_q       <= rival_q - best_q;
   end
 
   logic is_weak;
+  logic is_resolved;
 
-  assign is_weak = gap_best_q && gap_rival_q && (gap_q <= SCORE_W'(weak_margin));
+  assign is_weak     = gap_best_q && gap_rival_q && (gap_q <= SCORE_W'(weak_margin));
+  assign is_resolved = gap_best_q && !is_weak;
 
+  // The tone cell takes its wrap count as given
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       res_valid <= 1'b0;
       res       <= '0;
     end else begin
       res_valid      <= gap_valid_q;
-      res.resolved   <= gap_valid_q && gap_best_q && !is_weak;
-      res.weak_rival <= gap_valid_q && is_weak;
-      res.k          <= (gap_valid_q && gap_best_q && !is_weak) ? gap_k_q : '0;
+      res.resolved   <= gap_valid_q && (gap_tone_q || is_resolved);
+      res.weak_rival <= gap_valid_q && !gap_tone_q && is_weak;
+      if (!gap_valid_q) begin
+        res.k <= '0;
+      end else if (gap_tone_q) begin
+        res.k <= tone_k;
+      end else begin
+        res.k <= is_resolved ? gap_k_q : '0;
+      end
     end
   end
 

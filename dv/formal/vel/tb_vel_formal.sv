@@ -17,6 +17,12 @@ module tb_vel_formal;
   logic                       enable_choice;
   logic         [VEL_K_W-1:0] k_choice;
   logic                       tall_choice;
+  logic         [FRAME_W-1:0] number_choice;
+  logic                       generated_choice;
+  logic                       tone_choice;
+  logic         [RANGE_W-1:0] tone_range_choice;
+  logic       [DOPPLER_W-1:0] tone_doppler_choice;
+  logic signed [VEL_KS_W-1:0] tone_k_choice;
   logic                       req_choice;
   mrs_vel_req_t               req_data_choice;
   logic                       end_choice;
@@ -43,6 +49,12 @@ module tb_vel_formal;
     .enable_choice  (enable_choice),
     .k_choice       (k_choice),
     .tall_choice    (tall_choice),
+    .number_choice  (number_choice),
+    .generated_choice(generated_choice),
+    .tone_choice    (tone_choice),
+    .tone_range_choice(tone_range_choice),
+    .tone_doppler_choice(tone_doppler_choice),
+    .tone_k_choice  (tone_k_choice),
     .req_choice     (req_choice),
     .req_data_choice(req_data_choice),
     .end_choice     (end_choice),
@@ -72,11 +84,21 @@ module tb_vel_formal;
     enable_choice  = ($urandom_range(5) != 0);
     k_choice       = ($urandom_range(2) == 0) ? VEL_K_W'(15) : VEL_K_W'($urandom);
     tall_choice    = 1'($urandom);
+    number_choice  = FRAME_W'($urandom);
+    generated_choice = ($urandom_range(7) == 0);
+    tone_choice    = ($urandom_range(3) == 0);
+    tone_range_choice = RANGE_W'($urandom_range(3));
+    tone_doppler_choice = DOPPLER_W'($urandom_range(3));
+    tone_k_choice  = VEL_KS_W'($urandom);
     if (u_harness.start) begin
       req_percent = ($urandom_range(1) == 0) ? 97 : 20;
     end
     req_choice      = ($urandom_range(99) < req_percent);
     req_data_choice = mrs_vel_req_t'({$urandom, $urandom});
+    if ($urandom_range(1) == 0) begin
+      req_data_choice.range   = RANGE_W'($urandom_range(3));
+      req_data_choice.doppler = DOPPLER_W'($urandom_range(3));
+    end
     end_choice      = ($urandom_range(19) == 0);
     value_choice    = NCI_W'($urandom);
   endtask

@@ -24,6 +24,14 @@ module vel_formal
   input logic               enable_choice,
   input logic [VEL_K_W-1:0] k_choice,
   input logic               tall_choice,
+  input logic [FRAME_W-1:0] number_choice,
+  input logic               generated_choice,
+
+  // Tone cell and its wrap count
+  input logic                        tone_choice,
+  input logic        [  RANGE_W-1:0] tone_range_choice,
+  input logic        [DOPPLER_W-1:0] tone_doppler_choice,
+  input logic signed [ VEL_KS_W-1:0] tone_k_choice,
 
   // Requests, the end of the list and the map cells
   input logic                     req_choice,
@@ -75,6 +83,11 @@ module vel_formal
   logic                 ref_valid_q;
   logic   [FRAME_W-1:0] ref_frame_q;
   logic                 ref_usable;
+  logic                 generated_q;
+  logic                 tone_q;
+  logic   [RANGE_W-1:0] tone_range_q;
+  logic [DOPPLER_W-1:0] tone_doppler_q;
+  logic signed [VEL_KS_W-1:0] tone_k_q;
 
   // K of 1 to 15, and 2 or 4 range rows
   assign k_in     = (k_choice == '0) ? VEL_K_W'(1) : k_choice;
@@ -82,31 +95,41 @@ module vel_formal
   assign frame_in = next_choice ? frame_q + FRAME_W'(1) : frame_choice;
   assign passes   = enable_choice && !aborted_choice;
 
-  // Only the feature, K and the rows reach the control of the unit
+  // Only the feature, K, the rows, the stream count, the generated flag and the
+  // tone cell reach the control of the unit. The frame number is free, since
+  // the unit follows the stream count.
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      cfg.ctx[s]         = '0;
-      cfg.ctx[s].vel     = enable_choice;
-      cfg.ctx[s].vel_k   = k_in;
-      cfg.ctx[s].n_range = rows_in;
+      cfg.ctx[s]               = '0;
+      cfg.ctx[s].vel           = enable_choice;
+      cfg.ctx[s].vel_k         = k_in;
+      cfg.ctx[s].n_range       = rows_in;
+      cfg.ctx[s].stream_count  = frame_in;
+      cfg.ctx[s].generated     = generated_choice;
+      cfg.ctx[s].tone_add      = tone_choice;
+      cfg.ctx[s].check_range   = tone_range_choice;
+      cfg.ctx[s].check_doppler = tone_doppler_choice;
+      cfg.ctx[s].check_k       = tone_k_choice;
     end
   end
 
   // Start only between detection stages
   assign start         = rst_n && (phase_q == PHASE_IDLE) && start_choice;
   assign stage.start   = start;
-  assign stage.frame   = frame_in;
+  assign stage.frame   = number_choice;
   assign stage.slot    = slot_choice;
   assign stage.aborted = aborted_choice;
   assign stage.done    = 1'b0;
 
-  // The tag that the map should carry, from the frames as they ran
-  assign ref_usable    = passes && ref_valid_q && (ref_frame_q + FRAME_W'(1) == frame_in);
+  // The tag that the map should carry, from the stream frames as they ran
+  assign ref_usable    = passes && !generated_choice && ref_valid_q
+                      && (ref_frame_q + FRAME_W'(1) == frame_in);
 
   // Requests in list order, each held until taken
   logic         offer_q;
   mrs_vel_req_t offer_data_q;
   logic         accept;
+  logic         accept_tone;
   logic         offer_new;
   logic         list_end;
 
@@ -115,6 +138,8 @@ module vel_formal
   assign vel.req_valid = offer_q;
   assign vel.req = offer_data_q;
   assign accept = offer_q && vel.req_ready;
+  assign accept_tone = tone_q && (offer_data_q.range == tone_range_q)
+                    && (offer_data_q.doppler == tone_doppler_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -167,7 +192,7 @@ module vel_formal
         end
         PHASE_LISTED: begin
           if (due_q == '0) begin
-            phase_q <= PHASE_CELLS;
+            phase_q <= generated_q ? PHASE_IDLE : PHASE_CELLS;
           end
         end
         PHASE_CELLS: begin
@@ -215,7 +240,7 @@ module vel_formal
         rows_q   <= rows_in;
         usable_q <= ref_usable;
       end
-      if (start && !passes) begin
+      if (start && !passes && !generated_choice) begin
         ref_valid_q <= 1'b0;
       end else if (first_cell) begin
         ref_valid_q <= 1'b0;
@@ -226,16 +251,42 @@ module vel_formal
     end
   end
 
-  //--------------------------------------------------------------------------
-  // Result timeline: bit d is set when a result is due d cycles from now
+  // Generated flag and tone cell of the frame
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      generated_q <= 1'b0;
+      tone_q      <= 1'b0;
+    end else if (start) begin
+      generated_q <= generated_choice;
+      tone_q      <= tone_choice || generated_choice;
+    end
+  end
 
-  assign span = usable_q ? SPAN_W'(2 * k_q + 1) : SPAN_W'(1);
+  always_ff @(posedge clk) begin
+    if (start) begin
+      tone_range_q   <= tone_range_choice;
+      tone_doppler_q <= tone_doppler_choice;
+      tone_k_q       <= tone_k_choice;
+    end
+  end
+
+  //--------------------------------------------------------------------------
+  // Result timeline: bit d is set when a result is due d cycles from now, and
+  // the tone bit when that result is the tone cell's, which takes one step
+
+  logic [DUE_W-1:0] due_tone_q;
+  logic [DUE_W-1:0] due_new;
+
+  assign span    = (usable_q && !accept_tone) ? SPAN_W'(2 * k_q + 1) : SPAN_W'(1);
+  assign due_new = accept ? (DUE_W'(1) << (span + SPAN_W'(RESULT_LATENCY - 1))) : '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      due_q <= '0;
+      due_q      <= '0;
+      due_tone_q <= '0;
     end else begin
-      due_q <= (due_q >> 1) | (accept ? (DUE_W'(1) << (span + SPAN_W'(RESULT_LATENCY - 1))) : '0);
+      due_q      <= (due_q >> 1) | due_new;
+      due_tone_q <= (due_tone_q >> 1) | (accept_tone ? due_new : '0);
     end
   end
 
@@ -260,6 +311,10 @@ module vel_formal
       a_tag_frame : assert (!ref_valid_q || (u_vel.tag_frame == ref_frame_q));
       a_tag_done :
       assert (!vel.dilate_done || ((u_vel.tag_frame == frame_q) && (u_vel.tag_rows == rows_q)));
+      a_tone_result :
+      assert (!(vel.res_valid && due_tone_q[0]) ||
+              (vel.res.resolved && !vel.res.weak_rival && (vel.res.k == tone_k_q)));
+      a_generated_kept : assert (!generated_q || !u_vel.wr_en);
     end
   end
 
@@ -269,6 +324,8 @@ module vel_formal
   // Last hypotheses in the pipeline, by the cycles left to their result
   logic [RESULT_LATENCY-1:0] last_at;
   logic [RESULT_LATENCY-1:0] valid_at;
+  logic [RESULT_LATENCY-1:0] tone_at;
+  logic [SPAN_W-1:0] busy_span;
   logic signed [VEL_KS_W-1:0] seq_k;
   logic [SPAN_W-1:0] seq_step;
   logic signed [VEL_KS_W-1:0] k_bound;
@@ -302,10 +359,26 @@ module vel_formal
   assign valid_at[13] = u_vel.u_hyp.side_q[0].valid;
   assign last_at[13]  = valid_at[13] && u_vel.u_hyp.side_q[0].hyp.last;
 
+  assign tone_at[0]   = 1'b0;
+  assign tone_at[1]   = u_vel.u_score.gap_tone_q;
+  assign tone_at[2]   = u_vel.u_score.closed_tone_q;
+  assign tone_at[3]   = u_vel.u_score.score_mark_q.tone;
+  assign tone_at[4]   = u_vel.u_score.diff_mark_q.tone;
+  assign tone_at[5]   = u_vel.u_score.wait_q[2].tone;
+  assign tone_at[6]   = u_vel.u_score.wait_q[1].tone;
+  assign tone_at[7]   = u_vel.u_score.wait_q[0].tone;
+  assign tone_at[8]   = u_vel.u_hyp.hyp.tone;
+  assign tone_at[9]   = u_vel.u_hyp.side_q[4].hyp.tone;
+  assign tone_at[10]  = u_vel.u_hyp.side_q[3].hyp.tone;
+  assign tone_at[11]  = u_vel.u_hyp.side_q[2].hyp.tone;
+  assign tone_at[12]  = u_vel.u_hyp.side_q[1].hyp.tone;
+  assign tone_at[13]  = u_vel.u_hyp.side_q[0].hyp.tone;
+
   // Step of the sequencer in the order 0, -1, +1, -2, +2
   assign seq_k    = u_vel.u_hyp.k;
   assign seq_step = (seq_k < 0) ? SPAN_W'(-2 * int'(seq_k) - 1) : SPAN_W'(2 * int'(seq_k));
   assign k_bound  = usable_q ? VEL_KS_W'(k_q) : '0;
+  assign busy_span = (usable_q && !u_vel.u_hyp.tone) ? SPAN_W'(2 * k_q + 1) : SPAN_W'(1);
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -314,7 +387,20 @@ module vel_formal
       a_settings :
       assert ((phase_q == PHASE_IDLE) ||
               ((u_vel.setting.k_max == k_q) && (u_vel.setting.rows == rows_q) &&
-               (u_vel.setting.frame == frame_q)));
+               (u_vel.setting.stream == frame_q) &&
+               (u_vel.setting.tone == tone_q) && (u_vel.setting.tone_range == tone_range_q) &&
+               (u_vel.setting.tone_doppler == tone_doppler_q) &&
+               (u_vel.setting.tone_k == tone_k_q)));
+      a_due_tone_stages :
+      assert (due_tone_q[RESULT_LATENCY-1:1] ==
+              (last_at[RESULT_LATENCY-1:1] & tone_at[RESULT_LATENCY-1:1]));
+      a_due_tone_in_due : assert ((due_tone_q & ~due_q) == '0);
+      a_hyp_tone :
+      assert (!u_vel.u_hyp.busy ||
+              (u_vel.u_hyp.tone == (tone_q && (u_vel.u_hyp.det.range == tone_range_q) &&
+                                    (u_vel.u_hyp.det.doppler == tone_doppler_q))));
+      a_generated_no_cells : assert (!generated_q || !dilation);
+      a_generated_unusable : assert (!generated_q || !usable_q);
       a_offer : assert (!offer_q || (phase_q == PHASE_LIST));
       a_setting_values :
       assert ((phase_q == PHASE_IDLE) ||
@@ -332,7 +418,10 @@ module vel_formal
       if (rst_n) begin
         a_due_seq :
         assert (due_q[d] ==
-                (u_vel.u_hyp.busy && (SPAN_W'(d) == span + SPAN_W'(RESULT_LATENCY - 1) - seq_step)));
+                (u_vel.u_hyp.busy &&
+                 (SPAN_W'(d) == busy_span + SPAN_W'(RESULT_LATENCY - 1) - seq_step)));
+        a_due_tone_seq :
+        assert (due_tone_q[d] == (due_q[d] && u_vel.u_hyp.tone));
       end
     end
   end

@@ -240,6 +240,42 @@ def overflow(rng, spec):
     return [frame]
 
 
+def tone_cell(rng, spec):
+    """Overflowing lattice with the tone cell placed by the case: a detection that
+    the selection drops, one that it keeps, or a cell that is no detection."""
+    frame = overflow(rng, spec)[0]
+    grid, n_range = frame["grid"], frame["n_range"]
+    place = spec["place"]
+    found = model.detect(grid, n_range, frame["ctrl"], frame["scale"])
+    listed, _, drops = model.detection_list(grid, n_range, frame["ctrl"], frame["scale"])
+    require(drops > 0, "tone case without overflow")
+    kept = {(d[0], d[1]) for d in listed}
+    if place == "dropped":
+        cells = [(d[0], d[1]) for d in found if (d[0], d[1]) not in kept]
+    elif place == "kept":
+        cells = sorted(kept)
+    else:
+        cells = [(r, c) for r in range(1, n_range, 2) for c in range(1, N_DOPPLER, 2)
+                 if not contains(found, r, c)]
+    require(cells, "no cell for the tone placed " + place)
+    frame["check"] = cells[rng.randrange(len(cells))]
+    return [frame]
+
+
+def tone_small(rng, spec):
+    """Tone at a detection of a frame that does not overflow."""
+    n_range = spec.get("n_range", 16)
+    grid = noise_grid(rng, n_range, 1000)
+    add_targets(rng, grid, n_range // 2, 1000)
+    row, col = rng.randrange(n_range), rng.randrange(N_DOPPLER)
+    put(grid, row, col, 1 << 28)
+    frame = dict(n_range=n_range, ctrl=CTRL_DEFAULT, scale=SCALE_DEFAULT, grid=grid)
+    found = model.detect(grid, n_range, CTRL_DEFAULT, SCALE_DEFAULT)
+    require(contains(found, row, col), "tone cell not detected")
+    frame["check"] = (row, col)
+    return [frame]
+
+
 def aborted(rng, spec):
     frame = random_frames(rng, {"frames": 1})[0]
     frame["aborted"] = 1
@@ -267,6 +303,8 @@ SCENARIOS = {
     "overflow": overflow,
     "aborted": aborted,
     "flat": flat,
+    "tone_cell": tone_cell,
+    "tone_small": tone_small,
 }
 
 # Velocity pass settings of a case: feature, the unit's no_map, link timing and
@@ -274,6 +312,10 @@ SCENARIOS = {
 # wait for dilate_done)
 VEL_KEYS = (("vel", 0), ("no_map", 0), ("vel_ready", 70), ("res_delay", 8),
             ("dilate_delay", 6), ("vel_reset", 0))
+
+# Self-test settings of a case: the tone added to a stream frame, a generated
+# frame, and the tone cell when the scenario does not place it
+TONE_KEYS = (("tone_add", 0), ("generated", 0))
 
 
 def write_frames(frames, out):
@@ -284,6 +326,11 @@ def write_frames(frames, out):
         found, total, drops = model.detection_list(
             frame["grid"], n_range, frame["ctrl"], frame["scale"], is_aborted)
         vel = frame["vel"]
+        generated = frame["generated"]
+        tone = frame["tone_add"] or generated
+        check = frame.get("check", (0, 0))
+        dropped = model.tone_dropped(frame["grid"], n_range, frame["ctrl"], frame["scale"],
+                                     is_aborted, tone, check)
         passes = model.velocity_passes(vel, is_aborted)
         no_map = model.end_no_map(vel, is_aborted, frame["no_map"])
         cells = model.scan_cells(frame["grid"], n_range)
@@ -293,9 +340,11 @@ def write_frames(frames, out):
         out.write("frame %d %08x %04x %d %d %d %d %d %d" % (
             n_range, frame["ctrl"], frame["scale"], is_aborted,
             frame["ready"], frame["reset_at"], len(found), total, drops))
-        out.write(" %d %d %d %d %d %d %d %d %d\n" % (
+        out.write(" %d %d %d %d %d %d %d %d %d" % (
             vel, frame["no_map"], passes, no_map, len(cells), frame["vel_ready"],
             frame["res_delay"], frame["dilate_delay"], frame["vel_reset"]))
+        out.write(" %d %d %d %d %d\n" % (
+            frame["tone_add"], generated, check[0], check[1], dropped))
         for row in frame["grid"]:
             out.write(" ".join("%04x" % v for v in row) + "\n")
         for det, entry in zip(found, model.own_entries(frame["grid"], found)):
@@ -305,6 +354,9 @@ def write_frames(frames, out):
                                          frame["ctrl"], frame["scale"],
                                          len(found), total, drops,
                                          ", velocity passes" if passes else ""))
+        if tone:
+            print("cfar_cases: frame %d: tone on%s at (%d, %d), tone_dropped %d" % (
+                index, ", generated" if generated else "", check[0], check[1], dropped))
 
 
 def main():
@@ -324,8 +376,10 @@ def main():
             frame["name"] = spec["scenario"]
             frame["ready"] = spec.get("ready", 70)
             frame["reset_at"] = spec.get("reset_at", 0)
-            for key, default in VEL_KEYS:
+            for key, default in VEL_KEYS + TONE_KEYS:
                 frame[key] = spec.get(key, default)
+            if "check" in spec:
+                frame["check"] = tuple(spec["check"])
         frames.extend(built)
 
     with open(args.output, "w") as out:

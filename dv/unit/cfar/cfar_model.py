@@ -142,6 +142,18 @@ def detection_list(grid, n_range, ctrl, scale, aborted=False):
     return [found[i] for i in kept], total, total - LIST_MAX
 
 
+def tone_dropped(grid, n_range, ctrl, scale, aborted, tone, cell):
+    """End marker flag: a frame with the tone on whose first pass found the tone
+    cell and whose overflow selection left it out of the list."""
+    if not tone or aborted:
+        return False
+    found = detect(grid, n_range, ctrl, scale)
+    listed, _, drops = detection_list(grid, n_range, ctrl, scale)
+    first = any((d[0], d[1]) == cell for d in found)
+    kept = any((d[0], d[1]) == cell for d in listed)
+    return drops > 0 and first and not kept
+
+
 def own_entries(grid, found):
     """Map entry of each listed detection, sent with its disambiguation request."""
     return [grid[row][col] for row, col, _, _ in found]

@@ -30,10 +30,20 @@ module tb_cfar;
     int unsigned        res_delay;
     int unsigned        dilate_delay;
     int unsigned        vel_reset;
+    bit                 tone_add;
+    bit                 generated;
+    int unsigned        check_range;
+    int unsigned        check_doppler;
+    bit                 tone_dropped;
     logic        [15:0] grid        [];
     mrs_det_t           expect_det  [];
     logic        [15:0] expect_entry[];
     mrs_vel_res_t       returned    [$];
+
+    // A generated frame runs the disambiguation pass alone
+    function automatic bit dilates();
+      return passes && !generated;
+    endfunction
   endclass
 
   logic clk;
@@ -235,6 +245,8 @@ module tb_cfar;
       end
       if ((vel.req_valid || vel.cell_valid) && ((vel_frame == null) || !vel_frame.passes)) begin
         fail("velocity link active in a frame without the passes");
+      end else if (vel.cell_valid && !vel_frame.dilates()) begin
+        fail("dilation cell in a generated frame");
       end else begin
         if (vel.req_valid && vel.req_ready) begin
           vel_request();
@@ -255,10 +267,15 @@ module tb_cfar;
         vel.dilate_done <= 1'b1;
         vel_done_sent = 1'b1;
       end
-      if (stage.done && (vel_frame != null) && vel_frame.passes
+      if (stage.done && (vel_frame != null) && vel_frame.dilates()
           && !(vel_dilated && (vel_cells == vel_frame.cells) && (vel_results == vel_frame.length))) begin
         fail($sformatf("stage done before both passes: %0d results, %0d cells, dilate_done %0d",
                        vel_results, vel_cells, vel_dilated));
+      end
+      if (stage.done && (vel_frame != null) && vel_frame.passes && vel_frame.generated
+          && ((vel_results != vel_frame.length) || (vel_cells != 0))) begin
+        fail($sformatf("generated frame done with %0d of %0d results and %0d cells", vel_results,
+                       vel_frame.length, vel_cells));
       end
       vel.req_ready <= ($urandom_range(99) < ((vel_frame == null) ? 50 : vel_frame.vel_ready));
     end
@@ -286,10 +303,13 @@ module tb_cfar;
       int unsigned no_map;
       int unsigned passes;
       int unsigned end_no_map;
+      int unsigned tone_add;
+      int unsigned generated;
+      int unsigned tone_dropped;
       frame = new();
       code = $fscanf(
           fd,
-          " frame %d %h %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          " frame %d %h %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.n_range,
           frame.ctrl,
           frame.scale,
@@ -307,9 +327,14 @@ module tb_cfar;
           frame.vel_ready,
           frame.res_delay,
           frame.dilate_delay,
-          frame.vel_reset
+          frame.vel_reset,
+          tone_add,
+          generated,
+          frame.check_range,
+          frame.check_doppler,
+          tone_dropped
       );
-      if (code != 18) begin
+      if (code != 23) begin
         $fatal(1, "[cfar] bad frame header %0d", f);
       end
       frame.aborted    = (aborted != 0);
@@ -317,6 +342,9 @@ module tb_cfar;
       frame.no_map     = (no_map != 0);
       frame.passes     = (passes != 0);
       frame.end_no_map = (end_no_map != 0);
+      frame.tone_add     = (tone_add != 0);
+      frame.generated    = (generated != 0);
+      frame.tone_dropped = (tone_dropped != 0);
       frame.grid = new[frame.n_range * N_DOPPLER];
       for (int i = 0; i < frame.n_range * N_DOPPLER; i++) begin
         code = $fscanf(fd, "%h", frame.grid[i]);
@@ -376,6 +404,10 @@ module tb_cfar;
     context_cfg.cfar_os_k          = frame.ctrl[28:24];
     context_cfg.cfar_scale         = frame.scale;
     context_cfg.vel                = frame.vel;
+    context_cfg.tone_add           = frame.tone_add;
+    context_cfg.generated          = frame.generated;
+    context_cfg.check_range        = RANGE_W'(frame.check_range);
+    context_cfg.check_doppler      = DOPPLER_W'(frame.check_doppler);
     cfg.ctx[slot]                  = context_cfg;
     cfg.ctx[!slot]                 = other;
   endtask
@@ -505,7 +537,10 @@ module tb_cfar;
     end
     $display("[cfar] frame %0d: detection done in %0d cycles, limit %0d, one pass of rows %0d",
              number, cycles, limit, pass_cycles(frame));
-    if (frame.passes) begin
+    if (frame.passes && frame.generated) begin
+      $display("[cfar] frame %0d: generated, %0d requests from cycle %0d, last result at %0d, no dilation pass, done at %0d",
+               number, vel_requests, vel_first_request, vel_last_result, cycles);
+    end else if (frame.passes) begin
       $display("[cfar] frame %0d: %0d requests from cycle %0d, last result at %0d, %0d cells from %0d to %0d, dilate_done at %0d, done at %0d",
                number, vel_requests, vel_first_request, vel_last_result, vel_cells,
                vel_first_cell, vel_last_cell, vel_done_cycle, cycles);
@@ -568,8 +603,9 @@ module tb_cfar;
                  frame.expect_det[received].noise
                  ));
           end
-          if ((message.total != '0) || (message.drops != '0)) begin
-            fail($sformatf("frame %0d entry %0d: counts not zero", number, received));
+          if ((message.total != '0) || (message.drops != '0) || message.tone_dropped) begin
+            fail($sformatf("frame %0d entry %0d: counts or tone_dropped not zero", number,
+                           received));
           end
           check_entry_vel(frame, number, received, message);
           received++;
@@ -596,6 +632,11 @@ module tb_cfar;
             fail($sformatf("frame %0d: end marker vel %02h vel_no_map %0d, want 00 %0d", number,
                            message.vel, message.vel_no_map, frame.end_no_map));
           end
+          if (message.tone_dropped != frame.tone_dropped) begin
+            fail($sformatf("frame %0d: end marker tone_dropped %0d, want %0d (tone cell %0d %0d)",
+                           number, message.tone_dropped, frame.tone_dropped, frame.check_range,
+                           frame.check_doppler));
+          end
         end
       end
     end
@@ -609,8 +650,8 @@ module tb_cfar;
     angle.done <= 1'b1;
     @(posedge clk);
     angle.done <= 1'b0;
-    $display("[cfar] frame %0d: %0d entries, total %0d, drops %0d checked", number, received,
-             frame.total, frame.drops);
+    $display("[cfar] frame %0d: %0d entries, total %0d, drops %0d, tone_dropped %0d checked",
+             number, received, frame.total, frame.drops, frame.tone_dropped);
   endtask
 
   initial begin

@@ -24,12 +24,14 @@ $(CFAR_BUILD)/%.frames: dv/tests/cases/cfar_%.json dv/unit/cfar/cfar_cases.py dv
 	PYTHONDONTWRITEBYTECODE=1 $(PYTHON) dv/unit/cfar/cfar_cases.py $< $@
 
 # Frames with velocity disambiguation off, then frames with the feature on
-# against a stand-in of the velocity unit
-test-cfar: $(CFAR_SIM) $(CFAR_BUILD)/ci.frames $(CFAR_BUILD)/vel.frames
+# against a stand-in of the velocity unit, then frames with the tone on
+test-cfar: $(CFAR_SIM) $(CFAR_BUILD)/ci.frames $(CFAR_BUILD)/vel.frames $(CFAR_BUILD)/tone.frames
 	@echo "== cfar: run"
 	$(CFAR_SIM) +frames=$(CFAR_BUILD)/ci.frames $(VL_RUN)
 	@echo "== cfar: velocity pass run"
 	$(CFAR_SIM) +frames=$(CFAR_BUILD)/vel.frames $(VL_RUN)
+	@echo "== cfar: tone cell and generated frame run"
+	$(CFAR_SIM) +frames=$(CFAR_BUILD)/tone.frames $(VL_RUN)
 
 # Full-size maps and overflow, outside the CI set
 test-cfar-full: $(CFAR_SIM) $(CFAR_BUILD)/full.frames

@@ -624,7 +624,8 @@ def main():
                 f"{int(bool(ddm))} {ddm.get('n_ddm', 0)} {ddm.get('weak', 0)} "
                 f"{int(frame.get('restart', False))} {int(other.get('ddm', False))} "
                 f"{other.get('n_ddm', 1)} {frame.get('el_ready', 100)} {int(frame.get('dmle', False))} "
-                f"{int(frame.get('vel', False))} {frame.get('no_map', 0)} {int(other.get('vel', False))}")
+                f"{int(frame.get('vel', False))} {frame.get('no_map', 0)} {int(other.get('vel', False))} "
+                f"{int(frame.get('generated', False))} {int(frame.get('tone_dropped', False))}")
             reload_all = "reset_at" in frame
             frame_errors = {int(k): v for k, v in frame.get("errors", {}).items()}
             if ddm:

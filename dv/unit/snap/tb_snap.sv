@@ -73,6 +73,8 @@ module tb_snap;
     bit          vel;
     bit          no_map;
     bit          other_vel;
+    bit          generated;
+    bit          tone_dropped;
     write_c      writes      [$];
     det_c        dets        [$];
 
@@ -207,7 +209,7 @@ module tb_snap;
         frame = new();
         code = $fscanf(
           fd,
-          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
+          "%d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
           frame.slot,
           frame.table_set,
           frame.aborted,
@@ -237,8 +239,13 @@ module tb_snap;
           frame.dmle,
           frame.vel,
           frame.no_map,
-          frame.other_vel
+          frame.other_vel,
+          frame.generated,
+          frame.tone_dropped
         );
+        if (code != 32) begin
+          $fatal(1, "tb_snap: frame %0d has %0d fields, want 32", frames.size(), code);
+        end
         frame.writes = pending;
         pending.delete();
         frames.push_back(frame);
@@ -333,9 +340,10 @@ module tb_snap;
         frame_active = 1'b1;
       end
       $display(
-        "tb_snap: frame %0d starts, slot %0d, table set %0d, %s %s, %0d beats, %0d detections, aborted %0b, elevation DML %0b, el_elem ready %0d%%",
+        "tb_snap: frame %0d starts, slot %0d, table set %0d, %s %s, %0d beats, %0d detections, aborted %0b, elevation DML %0b, el_elem ready %0d%%, generated %0b, tone dropped %0b",
         f, frame.slot, frame.table_set, frame.mode(), frame.bfp ? "BFP" : "16-bit", frame.beats(),
-        frame.dets.size(), frame.aborted, frame.dmle, frame.el_ready);
+        frame.dets.size(), frame.aborted, frame.dmle, frame.el_ready, frame.generated,
+        frame.tone_dropped);
       if (frame.reset_at != 0) begin
         repeat (frame.reset_at) @(posedge clk);
         if (frame_ended) begin
@@ -373,6 +381,8 @@ module tb_snap;
     cfg.ctx[frame.slot].ddm_weak  <= DDM_WEAK_W'(frame.ddm_weak);
     cfg.ctx[frame.slot].dmle      <= frame.dmle;
     cfg.ctx[frame.slot].vel       <= frame.vel;
+    cfg.ctx[frame.slot].generated <= frame.generated;
+    cfg.ctx[frame.slot].tone_add  <= 1'b0;
   endtask
 
   // Angle stage start, in the cycle after the next edge
@@ -495,7 +505,8 @@ module tb_snap;
     mrs_det_msg_t message;
     message            = '0;
     message.is_end     = 1'b1;
-    message.vel_no_map = frame.no_map;
+    message.vel_no_map   = frame.no_map;
+    message.tone_dropped = frame.tone_dropped;
     message.total      = DET_CNT_W'(frame.total);
     message.drops      = DET_CNT_W'(frame.drops);
     return message;
@@ -740,9 +751,14 @@ module tb_snap;
       meta_cycle.push_back(cycle);
     end else begin
       want.is_end     = 1'b1;
-      want.vel_no_map = frame.no_map;
+      want.vel_no_map   = frame.no_map;
+      want.tone_dropped = frame.tone_dropped;
       want.total      = DET_CNT_W'(frame.total);
       want.drops      = DET_CNT_W'(frame.drops);
+    end
+    if (got.tone_dropped !== want.tone_dropped) begin
+      fail($sformatf("meta %0d: end %0b tone_dropped %0b, expected %0b", meta_count, got.is_end,
+                     got.tone_dropped, want.tone_dropped));
     end
     if (got.vel !== want.vel || got.vel_no_map !== want.vel_no_map) begin
       fail($sformatf(

@@ -6,7 +6,7 @@ SNAP_SRCS  := $(RTL_SHARED) $(RTL_MACROS) $(shell cat rtl/snap/snap.f) \
               $(ASSERT_SHARED) $(shell cat rtl/snap/assert.f) \
               dv/unit/snap/tb_snap.sv
 SNAP_GEN   := dv/unit/snap/snap_cases.py dv/unit/snap/snap_model.py
-SNAP_CASES := dv/tests/cases/snap.json dv/tests/cases/snap_vel.json
+SNAP_CASES := dv/tests/cases/snap.json dv/tests/cases/snap_vel.json dv/tests/cases/snap_tone.json
 SNAP_LIB   := $(BUILD)/top/libmrs_model.so
 
 UNIT_TESTS += test-snap

@@ -5,7 +5,7 @@ module tb_vel;
 
   localparam int RES_W = $bits(mrs_vel_res_t);
   localparam int CFG_W = $bits(mrs_cfg_t);
-  localparam int FRAME_FIELDS = 22;
+  localparam int FRAME_FIELDS = 28;
   localparam int ERRORS_SHOWN = 40;
 
   // Cycles allowed over (2K + 1) per detection for a list at full rate, and from the
@@ -48,6 +48,12 @@ module tb_vel;
     int          reset_len;
     bit          after_reset;
     bit          usable;
+    int          stream;
+    bit          generated;
+    bit          tone_add;
+    int          check_range;
+    int          check_doppler;
+    int          check_k;
   } frame_t;
 
   logic clk = 1'b0;
@@ -104,7 +110,7 @@ module tb_vel;
     )) begin
       if ($fscanf(
               fd,
-              "%d %d %d %d %d %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d %d %d",
+              "%d %d %d %d %d %h %h %h %h %h %h %h %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d %d",
               v[0],
               v[1],
               v[2],
@@ -126,7 +132,13 @@ module tb_vel;
               v[18],
               v[19],
               v[20],
-              v[21]
+              v[21],
+              v[22],
+              v[23],
+              v[24],
+              v[25],
+              v[26],
+              v[27]
           ) == FRAME_FIELDS) begin
         f.number      = v[0];
         f.slot        = v[1][0];
@@ -149,10 +161,16 @@ module tb_vel;
         f.reset_at    = v[18];
         f.reset_len   = v[19];
         f.after_reset = v[20][0];
-        f.usable      = v[21][0];
+        f.usable        = v[21][0];
+        f.stream        = v[22];
+        f.generated     = v[23][0];
+        f.tone_add      = v[24][0];
+        f.check_range   = v[25];
+        f.check_doppler = v[26];
+        f.check_k       = v[27];
         frames.push_back(f);
         cell_base.push_back(total);
-        if (f.enable && !f.aborted) total += f.rows * N_DOPPLER;
+        if (f.enable && !f.aborted && !f.generated) total += f.rows * N_DOPPLER;
       end
     end
     $fclose(fd);
@@ -237,12 +255,13 @@ module tb_vel;
     logic [15:0]  mu;
     int           ds;
     q   = reqs[index];
-    rho = cur.number[0] ? cur.rho_odd : cur.rho_even;
-    mu  = cur.number[0] ? cur.mu_odd : cur.mu_even;
+    rho = cur.stream[0] ? cur.rho_odd : cur.rho_even;
+    mu  = cur.stream[0] ? cur.mu_odd : cur.mu_even;
     ds  = q.doppler < 64 ? int'(q.doppler) : int'(q.doppler) - 128;
     return $sformatf(
-        "frame %0d slot %0d N_r %0d, K %0d rho %04x mu %04x C %04x G %04x W %04x, %s; request %0d [%s]: r %0d d %0d (d_s %0d) N %04x P0 %04x",
+        "frame %0d (stream %0d) slot %0d N_r %0d, K %0d rho %04x mu %04x C %04x G %04x W %04x, %s; request %0d [%s]: r %0d d %0d (d_s %0d) N %04x P0 %04x",
         cur.number,
+        cur.stream,
         cur.slot,
         cur.rows,
         cur.k_max,
@@ -387,6 +406,12 @@ module tb_vel;
     ctx.vel_weak     = f.weak_margin;
     ctx.n_range      = 9'(f.rows);
     if (f.enable) ctx.ddm = 1'b0;
+    ctx.stream_count  = FRAME_W'(f.stream);
+    ctx.generated     = f.generated;
+    ctx.tone_add      = f.tone_add;
+    ctx.check_range   = RANGE_W'(f.check_range);
+    ctx.check_doppler = DOPPLER_W'(f.check_doppler);
+    ctx.check_k       = VEL_KS_W'(f.check_k);
     return ctx;
   endfunction
 
@@ -516,11 +541,13 @@ module tb_vel;
     if (f.after_reset) rst_n = 1'b1;
     mode = f.aborted ? "aborted" : "on";
     if (!f.enable) mode = f.aborted ? "off and aborted" : "off";
+    if (f.generated) mode = {"generated, ", mode};
+    else if (f.tone_add) mode = {"tone added, ", mode};
     map  = f.usable ? "map usable" : "no map";
     if (!f.enable) map = "no_map unchecked";
     if (f.after_reset) map = {map, ", first cycle after a reset"};
-    $display("tb_vel: frame %0d (index %0d) slot %0d at cycle %0d: %s, K %0d, N_r %0d, %0d requests, %s",
-             f.number, index, f.slot, cycles, mode, f.k_max, f.rows, f.count, map);
+    $display("tb_vel: frame %0d (index %0d, stream %0d) slot %0d at cycle %0d: %s, K %0d, N_r %0d, %0d requests, %s",
+             f.number, index, f.stream, f.slot, cycles, mode, f.k_max, f.rows, f.count, map);
     @(negedge clk);
     stage.start   <= 1'b0;
     stage.frame   <= FRAME_W'($urandom());
@@ -529,7 +556,8 @@ module tb_vel;
     nomap_armed = 1'b1;
     if (scramble_own) cfg.ctx[f.slot] <= random_context();
 
-    // Disambiguation pass, then the dilation pass after the last result
+    // Disambiguation pass, then the dilation pass after the last result. A
+    // generated frame has no dilation pass.
     if (f.enable && !f.aborted) begin
       repeat (gap(start_gap)) @(negedge clk);
       send_requests(f);
@@ -537,6 +565,8 @@ module tb_vel;
       while (n_res < f.count) @(negedge clk);
       if (f.rate) check_rate(f);
       repeat (gap(start_gap)) @(negedge clk);
+    end
+    if (f.enable && !f.aborted && !f.generated) begin
       cfg.ctx[!f.slot] <= random_context();
       send_cells(f, cell_base[index]);
       if (interrupted) return;

@@ -162,9 +162,16 @@ class Frame:
     """One detection stage: context, NCI map, list and the events the testbench adds"""
 
     def __init__(self, group, number, rows, enable=True, aborted=False, slot=None, k_max=15,
-                 pair=None, cand=0x1000, gain=0, weak=0x0100, rate=False):
+                 pair=None, cand=0x1000, gain=0, weak=0x0100, rate=False, stream=None,
+                 generated=False, tone_add=False, check=(0, 0), check_k=0):
         self.group = group
         self.number = number % FRAME_MOD
+        self.stream = self.number if stream is None else stream % FRAME_MOD
+        self.generated = generated
+        self.tone = tone_add or generated
+        self.tone_add = tone_add
+        self.check = check
+        self.check_k = check_k
         self.rows = rows
         self.enable = enable
         self.aborted = aborted
@@ -188,15 +195,22 @@ class Frame:
 
     @property
     def rho(self):
-        return self.pair["rho_odd"] if self.number & 1 else self.pair["rho_even"]
+        return self.pair["rho_odd"] if self.stream & 1 else self.pair["rho_even"]
 
     @property
     def mu(self):
-        return self.pair["mu_odd"] if self.number & 1 else self.pair["mu_even"]
+        return self.pair["mu_odd"] if self.stream & 1 else self.pair["mu_even"]
 
     @property
     def passes(self):
         return self.enable and not self.aborted
+
+    @property
+    def dilates(self):
+        return self.passes and not self.generated
+
+    def tone_cell(self, det):
+        return self.tone and (det["r"], det["d"]) == self.check
 
     def where(self, k, r, d):
         return hypothesis(k, r, d, self.rho, self.mu)
@@ -229,7 +243,7 @@ class Builder:
     def kept_frame(self):
         """Frame whose dilated map the kept map holds, whatever its tag says"""
         for g in reversed(self.frames):
-            if not g.passes or (g.reset is not None and g.reset[0] == "requests"):
+            if not g.dilates or (g.reset is not None and g.reset[0] == "requests"):
                 continue
             if g.reset is not None and g.reset[0] == "cells":
                 return None
@@ -348,15 +362,19 @@ class Builder:
             if reset_before:
                 valid = False
             reset_before = f.reset is not None
-            f.usable = f.passes and valid and tag == (f.number - 1) % FRAME_MOD
+            f.usable = f.dilates and valid and tag == (f.stream - 1) % FRAME_MOD
             if f.usable and f.source is not holder:
                 sys.exit(f"vel-cases: frame {f.number} reads another map than the planned one")
             if f.enable:
                 f.no_map = 0 if f.usable else 1
-            if not f.passes or (f.reset is not None and f.reset[0] in ("requests", "cells")):
+            if f.reset is not None and f.reset[0] in ("requests", "cells"):
+                valid = False
+            elif f.generated:
+                pass
+            elif not f.passes:
                 valid = False
             else:
-                valid, tag, holder = True, f.number, f
+                valid, tag, holder = True, f.stream, f
             if f.reset is not None and f.reset[0] == "idle":
                 valid = False
 
@@ -373,6 +391,12 @@ class Builder:
             if f.probe is not None:
                 f.probe(self, f, kept, rows)
             for det in f.dets:
+                if f.tone_cell(det):
+                    det["word"] = RESOLVED | (f.check_k & 31)
+                    continue
+                if f.generated:
+                    det["word"] = 0
+                    continue
                 args = (f.k_max, f.rho, f.mu, f.cand, f.gain, f.weak, det["r"], det["d"],
                         det["noise"], det["entry"])
                 word = self.model.test(kept, rows, int(f.usable), *args)
@@ -392,7 +416,7 @@ class Builder:
                 elif f.source is not None:
                     if test_ref(kept, rows, False, *args, fault="usable") != word:
                         caught[f.group].add("usable")
-            if f.reset is not None and f.reset[0] == "requests":
+            if f.generated or (f.reset is not None and f.reset[0] == "requests"):
                 continue
             if f.reset is not None and f.reset[0] == "cells":
                 kept[:f.rows] = self.rng.integers(0, 1 << 16, (f.rows, BINS))
@@ -471,13 +495,14 @@ class Builder:
                 f"{p['rho_even']:04x} {p['rho_odd']:04x} {p['mu_even'] & 0xFFFF:04x} "
                 f"{p['mu_odd'] & 0xFFFF:04x} {f.cand:04x} {f.gain & 0xFFFF:04x} {f.weak:04x} "
                 f"{f.rows} {len(reqs)} {len(dets)} {f.no_map} {int(f.rate)} {phases[phase]} "
-                f"{at} {length} {int(f.after_reset)} {int(f.usable)}")
+                f"{at} {length} {int(f.after_reset)} {int(f.usable)} {f.stream} "
+                f"{int(f.generated)} {int(f.tone_add)} {f.check[0]} {f.check[1]} {f.check_k}")
             for det in dets:
                 reqs.append(f"{det['r']:02x} {det['d']:02x} {det['noise']:04x} "
                             f"{det['entry']:04x}")
                 expected.append(f"{det['word']:02x}")
                 labels.append(det["label"])
-            if f.passes:
+            if f.dilates:
                 cells.extend(f"{v:04x}" for v in f.map[:f.rows].ravel())
         dump("frames.txt", frames)
         dump("req.txt", reqs)
@@ -888,9 +913,95 @@ def group_random(b):
         b.clutter(f, 4)
 
 
+def tone_at(b, f, k, label):
+    """Make one detection of f the tone cell, with the wrap count k"""
+    det = f.dets[int(b.rng.integers(0, len(f.dets)))]
+    f.check = (det["r"], det["d"])
+    f.check_k = k
+    det["label"] += f", tone cell with k {k} ({label})"
+    det["expect"] = k
+
+
+def group_stream(b):
+    """Generated frames between stream frames: the tag, its adjacency and the pair follow
+    the stream count, and a generated frame neither reads nor writes the kept map"""
+    b.announce("stream", ("usable",))
+    main = b.rng
+    b.rng = np.random.default_rng(b.cases["seed"] + 1)
+    number, stream = 3000, 1200
+
+    def stream_frame(**kw):
+        nonlocal number, stream
+        number += 1
+        stream += 1
+        f = b.frame(48, number=number, stream=stream, **kw)
+        b.targets(f, 8)
+        return f
+
+    def generated_frame(count=6, **kw):
+        nonlocal number
+        number += 1
+        f = b.frame(48, number=number, stream=stream + 1, generated=True, **kw)
+        # Bright map, so that a dilation pass by mistake would spoil the next frame
+        f.map[:48] = b.rng.integers(38000, 42000, (48, BINS))
+        for _ in range(count):
+            r = int(b.rng.integers(0, f.rows))
+            d = int(b.rng.integers(0, BINS))
+            b.det(f, f"generated at ({r}, {d})", r, d, 40000, own=False, expect="none")
+        return f
+
+    stream_frame()
+    stream_frame()
+    g = generated_frame()
+    tone_at(b, g, 7, "generated")
+    stream_frame()
+    g = generated_frame()
+    tone_at(b, g, -11, "generated")
+    stream_frame()
+    generated_frame(enable=False)
+    stream_frame()
+    generated_frame(aborted=True)
+    stream_frame()
+    generated_frame()
+    generated_frame()
+    stream_frame()
+    g = generated_frame(count=1)
+    tone_at(b, g, 0, "generated")
+    stream_frame()
+
+    # A stream frame with the feature off still clears the tag across a generated frame
+    stream_frame(enable=False)
+    generated_frame()
+    stream_frame()
+    stream_frame()
+    b.rng = main
+
+
+def group_tone(b):
+    """Tone added to stream frames: the tone cell takes its own k, with and without a
+    usable map, and the other detections are tested as usual"""
+    b.announce("tone")
+    main = b.rng
+    b.rng = np.random.default_rng(b.cases["seed"] + 2)
+    b.frame(40, number=4000)
+    for n, k in enumerate((0, 5, -5, 15, -15)):
+        f = b.frame(40, number=4001 + n, tone_add=True)
+        b.targets(f, 6)
+        tone_at(b, f, k, "added tone, map usable")
+    f = b.frame(40, number=4100, tone_add=True)
+    b.targets(f, 4)
+    tone_at(b, f, -3, "added tone, no map")
+    f = b.frame(40, number=4101, tone_add=True, k_max=2)
+    b.targets(f, 4, ks=[-2, -1, 0, 1, 2])
+    tone_at(b, f, 9, "added tone, k past K")
+    f = b.frame(40, number=4102, tone_add=True, check=(39, 127), check_k=4)
+    b.targets(f, 6)
+    b.rng = main
+
+
 GROUPS = (group_first, group_chain, group_wrap, group_k, group_rho, group_extreme, group_edges,
           group_alias, group_strong, group_margin, group_ties, group_probe, group_tag,
-          group_rate, group_reset, group_small, group_random)
+          group_rate, group_reset, group_small, group_random, group_stream, group_tone)
 
 
 def main():
