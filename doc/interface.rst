@@ -927,7 +927,10 @@ A frame has the tone on in two cases:
 
 - In add mode, ``TONE_CTRL.ADD`` set in the frame's configuration, the tone is
   added to a frame from the stream. Place it at a cell that real targets keep
-  clear of, and the chain is monitored while it runs.
+  clear of, and the chain is monitored while it runs. With velocity
+  disambiguation on, the dilation pass keeps the frame's map with the tone in
+  it, so keep the tone's 3 x 3 neighbourhood and its aliases clear of real
+  targets in the next frame too.
 - A generated frame, requested by ``CTRL.SELFTEST``, is taken from the tone
   generator instead of the stream, as lines of zero samples to which the tone
   is added.

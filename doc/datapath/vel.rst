@@ -86,7 +86,8 @@ otherwise.
 When the map is not usable, every result is ``k = 0``, resolved 0, weak 0. In a
 frame with the tone on, the entry at the tone cell and, in a generated frame,
 every entry get the results of `Wrap count of the tone`_
-instead, in the same order and at the same rate.
+instead, in the same order. Such an entry takes one cycle, as an entry of a
+frame without a usable map does.
 
 Otherwise each hypothesis ``k`` from ``-K`` to ``K`` is formed as follows, with
 exact products::
