@@ -158,7 +158,7 @@ package mrs_pkg;
   localparam int unsigned TONE_SEED_W = 32;
   localparam int unsigned TONE_SUM_W = 18;
   localparam int unsigned TONE_BEAT_W = SAMP_IDX_W - 1;
-  localparam int unsigned TONE_LATENCY = 16;
+  localparam int unsigned TONE_LATENCY = 17;
   localparam int unsigned SIG_W = 32;
   localparam int unsigned SIG_NUM = 3;
   localparam int unsigned SIG_RC = 0;

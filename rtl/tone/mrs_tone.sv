@@ -10,9 +10,9 @@ module mrs_tone
         mrs_tone_if.tone tone
 );
 
-  localparam int unsigned STAGES = 16;
+  localparam int unsigned STAGES = 17;
   localparam int unsigned READ_STAGE = 8;
-  localparam int unsigned NOISE_STAGE = 13;
+  localparam int unsigned NOISE_STAGE = 14;
   localparam int unsigned SAMPLES = 2;
   localparam int unsigned ROT_W = 18;
   localparam int unsigned WEIGHT_W = SAMPLE_W + 1;
@@ -20,6 +20,7 @@ module mrs_tone
   localparam int unsigned ROUND_SHIFT = 16;
   localparam int unsigned ROUND_W = PROD_W - ROUND_SHIFT;
   localparam int unsigned ROT_LOW_W = 9;
+  localparam int unsigned SUM_LOW_W = 14;
   localparam logic signed [ROUND_W-1:0] TONE_MAX = ROUND_W'(32767);
   localparam logic signed [ROUND_W-1:0] TONE_MIN = -ROUND_W'(32768);
 
@@ -158,9 +159,10 @@ module mrs_tone
     assign rotated = rotate(weight, quad);
 
     mrs_cmul #(
-      .A_W    (WEIGHT_W),
-      .B_W    (ROT_W),
-      .B_LOW_W(ROT_LOW_W)
+      .A_W      (WEIGHT_W),
+      .B_W      (ROT_W),
+      .B_LOW_W  (ROT_LOW_W),
+      .SUM_LOW_W(SUM_LOW_W)
     ) u_mul (
       .clk (clk),
       .en  (1'b1),
