@@ -32,6 +32,11 @@
 #define MRS_CTRL_ANGLE_HOLD_SHIFT     1u
 #define MRS_CTRL_ANGLE_HOLD_MASK      0x1u
 
+/* Write 1 to request a generated self-test frame. Reads 1 while the request
+   is pending, and a write of 0 does not withdraw it. */
+#define MRS_CTRL_SELFTEST_SHIFT       2u
+#define MRS_CTRL_SELFTEST_MASK        0x1u
+
 #define MRS_STATUS_OFFSET             0x008u
 #define MRS_STATUS_RESET              0x00000000u
 #define MRS_STATUS_CONFIGURED_SHIFT   0u
@@ -81,7 +86,9 @@
 #define MRS_IRQ_ERROR_MASK            0x1u
 #define MRS_IRQ_RING_FULL_SHIFT       4u
 #define MRS_IRQ_RING_FULL_MASK        0x1u
-#define MRS_IRQ_ALL                   0x1Fu
+#define MRS_IRQ_SELFTEST_SHIFT        5u
+#define MRS_IRQ_SELFTEST_MASK         0x1u
+#define MRS_IRQ_ALL                   0x3Fu
 
 #define MRS_ERR_STATUS_OFFSET         0x014u
 #define MRS_ERR_STATUS_RESET          0x00000000u
@@ -179,6 +186,43 @@
 
 /* Tile and snapshot reads with a BFP block whose exponent is above 9 */
 #define MRS_CNT_FORMAT_ERRORS_OFFSET  0x0B0u
+
+/* Self-test result of the last frame with the tone on, read only, loaded
+   with the write response of that frame's summary */
+#define MRS_STT_STATUS_OFFSET            0x0C0u
+#define MRS_STT_STATUS_RESET             0x00000000u
+#define MRS_STT_STATUS_FRAME_SHIFT       0u
+#define MRS_STT_STATUS_FRAME_MASK        0xFFFFu
+#define MRS_STT_STATUS_SIG_RC_SHIFT      16u
+#define MRS_STT_STATUS_SIG_RC_MASK       0x3u
+#define MRS_STT_STATUS_SIG_DC_SHIFT      18u
+#define MRS_STT_STATUS_SIG_DC_MASK       0x3u
+#define MRS_STT_STATUS_SIG_REC_SHIFT     20u
+#define MRS_STT_STATUS_SIG_REC_MASK      0x3u
+#define MRS_STT_STATUS_CELL_CHECK_SHIFT  24u
+#define MRS_STT_STATUS_CELL_CHECK_MASK   0x7u
+#define MRS_STT_STATUS_GENERATED_SHIFT   27u
+#define MRS_STT_STATUS_GENERATED_MASK    0x1u
+#define MRS_STT_STATUS_FAILED_SHIFT      28u
+#define MRS_STT_STATUS_FAILED_MASK       0x1u
+
+#define MRS_STT_SIG_RC_OFFSET            0x0C4u
+#define MRS_STT_SIG_DC_OFFSET            0x0C8u
+#define MRS_STT_SIG_REC_OFFSET           0x0CCu
+#define MRS_STT_SIG_RESET                0x00000000u
+
+/* Outcomes of a signature compare, in STT_STATUS and the summary */
+#define MRS_SIG_OFF                      0u
+#define MRS_SIG_PASSED                   1u
+#define MRS_SIG_FAILED                   2u
+#define MRS_SIG_NOT_MADE                 3u
+
+/* Outcomes of the tone-cell check, in STT_STATUS and the summary */
+#define MRS_CELL_OFF                     0u
+#define MRS_CELL_PASSED                  1u
+#define MRS_CELL_FAILED                  2u
+#define MRS_CELL_ABORTED                 3u
+#define MRS_CELL_DROPPED                 4u
 
 /* Pending configuration, refused while STATUS.ARMED is 1 */
 #define MRS_N_TX_OFFSET               0x100u
@@ -351,6 +395,67 @@
 #define MRS_DMLE_TAU2_VALUE_MASK      0xFFFFu
 #define MRS_DMLE_TAU2_FRAC_BITS       12u
 
+/* Injected-tone self-test of a frame. A commit is refused with
+   CHECK_CELL.ENABLE 1 and CHECK_CELL.RANGE at N_RANGE or above, with
+   CHECK_CELL.K at -16, and with TONE_CTRL.NOISE above 16. */
+#define MRS_TONE_CTRL_OFFSET             0x184u
+#define MRS_TONE_CTRL_RESET              0x00000000u
+#define MRS_TONE_CTRL_ADD_SHIFT          0u
+#define MRS_TONE_CTRL_ADD_MASK           0x1u
+#define MRS_TONE_CTRL_NOISE_SHIFT        8u
+#define MRS_TONE_CTRL_NOISE_MASK         0x1Fu
+#define MRS_TONE_NOISE_MAX               16u
+
+/* Tone phase steps in turns times 2^24: per sample and per chirp */
+#define MRS_TONE_ALPHA_OFFSET            0x188u
+#define MRS_TONE_BETA_OFFSET             0x18Cu
+#define MRS_TONE_PHASE_RESET             0x00000000u
+#define MRS_TONE_PHASE_VALUE_SHIFT       0u
+#define MRS_TONE_PHASE_VALUE_MASK        0xFFFFFFu
+#define MRS_TONE_PHASE_FRAC_BITS         24u
+
+#define MRS_TONE_SEED_OFFSET             0x190u
+#define MRS_TONE_SEED_RESET              0x00000000u
+
+/* Tone cell. K is signed, -15 to 15. */
+#define MRS_CHECK_CELL_OFFSET            0x194u
+#define MRS_CHECK_CELL_RESET             0x00000000u
+#define MRS_CHECK_CELL_RANGE_SHIFT       0u
+#define MRS_CHECK_CELL_RANGE_MASK        0xFFu
+#define MRS_CHECK_CELL_DOPPLER_SHIFT     8u
+#define MRS_CHECK_CELL_DOPPLER_MASK      0x7Fu
+#define MRS_CHECK_CELL_K_SHIFT           16u
+#define MRS_CHECK_CELL_K_MASK            0x1Fu
+#define MRS_CHECK_CELL_K_BITS            5u
+#define MRS_CHECK_CELL_ENABLE_SHIFT      31u
+#define MRS_CHECK_CELL_ENABLE_MASK       0x1u
+
+/* Expected az_index, its tolerance in steering steps, and the smallest
+   beam_snr in log2 units with 4 fraction bits */
+#define MRS_CHECK_ANGLE_OFFSET           0x198u
+#define MRS_CHECK_ANGLE_RESET            0x00000000u
+#define MRS_CHECK_ANGLE_AZ_SHIFT         0u
+#define MRS_CHECK_ANGLE_AZ_MASK          0xFFu
+#define MRS_CHECK_ANGLE_TOL_SHIFT        8u
+#define MRS_CHECK_ANGLE_TOL_MASK         0xFFu
+#define MRS_CHECK_ANGLE_SNR_SHIFT        16u
+#define MRS_CHECK_ANGLE_SNR_MASK         0x1FFu
+
+/* Signature compares enabled, and their expected CRC-32 values */
+#define MRS_SIG_CTRL_OFFSET              0x19Cu
+#define MRS_SIG_CTRL_RESET               0x00000000u
+#define MRS_SIG_CTRL_RC_SHIFT            0u
+#define MRS_SIG_CTRL_RC_MASK             0x1u
+#define MRS_SIG_CTRL_DC_SHIFT            1u
+#define MRS_SIG_CTRL_DC_MASK             0x1u
+#define MRS_SIG_CTRL_REC_SHIFT           2u
+#define MRS_SIG_CTRL_REC_MASK            0x1u
+
+#define MRS_SIG_RC_EXPECT_OFFSET         0x1A0u
+#define MRS_SIG_DC_EXPECT_OFFSET         0x1A4u
+#define MRS_SIG_REC_EXPECT_OFFSET        0x1A8u
+#define MRS_SIG_EXPECT_RESET             0x00000000u
+
 /* Velocity disambiguation of a frame. A commit with ENABLE 1 is refused in
    DDM, with K 0, and with VEL_RHO_EVEN or VEL_RHO_ODD outside 0x2000 to
    0x7FFF. None of these is checked with ENABLE 0. */
@@ -411,6 +516,7 @@
 #define MRS_TBL_PAIR                  6u
 #define MRS_TBL_EL_DIRECTION          7u
 #define MRS_TBL_EL_PAIR               8u
+#define MRS_TBL_TONE_WEIGHT           10u
 
 #define MRS_TBL_RANGE_WINDOW_WORDS    256u
 #define MRS_TBL_DOPPLER_WINDOW_WORDS  128u
@@ -421,6 +527,7 @@
 #define MRS_TBL_PAIR_WORDS            65536u
 #define MRS_TBL_EL_DIRECTION_WORDS    1024u
 #define MRS_TBL_EL_PAIR_WORDS         4096u
+#define MRS_TBL_TONE_WEIGHT_WORDS     192u
 
 /* Ring entries: 32 bytes read as eight little-endian 32-bit words */
 #define MRS_ENTRY_BYTES               32u
@@ -519,6 +626,11 @@
 #define MRS_REC_VEL_WEAK_SHIFT        31u
 #define MRS_REC_VEL_WEAK_MASK         0x1u
 
+/* Set in every record of a generated self-test frame */
+#define MRS_REC_GENERATED_WORD        7u
+#define MRS_REC_GENERATED_SHIFT       0u
+#define MRS_REC_GENERATED_MASK        0x1u
+
 /* Record flags */
 #define MRS_REC_FLAG_EDGE             (1u << 0)
 #define MRS_REC_FLAG_READ_ERROR       (1u << 1)
@@ -547,7 +659,7 @@
 #define MRS_SUM_REQUESTS_MASK         0x1FFFu
 #define MRS_SUM_FLAGS_WORD            3u
 #define MRS_SUM_FLAGS_SHIFT           16u
-#define MRS_SUM_FLAGS_MASK            0x1FFFu
+#define MRS_SUM_FLAGS_MASK            0xFFFFu
 #define MRS_SUM_RANGE_SAT_WORD        4u
 #define MRS_SUM_RANGE_SAT_SHIFT       0u
 #define MRS_SUM_RANGE_SAT_MASK        0xFFFFu
@@ -564,6 +676,20 @@
 #define MRS_SUM_VEL_RESOLVED_SHIFT    0u
 #define MRS_SUM_VEL_RESOLVED_MASK     0x1FFFu
 
+/* Self-test outcomes of a frame with the tone on, zero in other frames */
+#define MRS_SUM_SIG_RC_WORD           6u
+#define MRS_SUM_SIG_RC_SHIFT          16u
+#define MRS_SUM_SIG_RC_MASK           0x3u
+#define MRS_SUM_SIG_DC_WORD           6u
+#define MRS_SUM_SIG_DC_SHIFT          18u
+#define MRS_SUM_SIG_DC_MASK           0x3u
+#define MRS_SUM_SIG_REC_WORD          6u
+#define MRS_SUM_SIG_REC_SHIFT         20u
+#define MRS_SUM_SIG_REC_MASK          0x3u
+#define MRS_SUM_CELL_CHECK_WORD       6u
+#define MRS_SUM_CELL_CHECK_SHIFT      24u
+#define MRS_SUM_CELL_CHECK_MASK       0x7u
+
 /* Summary flags */
 #define MRS_SUM_FLAG_ABORTED          (1u << 0)
 #define MRS_SUM_FLAG_TILE_READ        (1u << 1)
@@ -578,6 +704,9 @@
 #define MRS_SUM_FLAG_DMLE             (1u << 10)
 #define MRS_SUM_FLAG_VEL              (1u << 11)
 #define MRS_SUM_FLAG_VEL_NO_MAP       (1u << 12)
+#define MRS_SUM_FLAG_TONE             (1u << 13)
+#define MRS_SUM_FLAG_GENERATED        (1u << 14)
+#define MRS_SUM_FLAG_SELFTEST_FAILED  (1u << 15)
 
 /* Entry field of a ring entry held as eight words */
 #define MRS_ENTRY_GET(words, name) \

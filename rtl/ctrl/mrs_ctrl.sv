@@ -14,6 +14,7 @@ module mrs_ctrl
          mrs_stage_if.seq doppler_stage,
          mrs_stage_if.seq detect_stage,
          mrs_stage_if.seq angle_stage,
+         mrs_sig_if.ctrl  sig,
   output logic            irq
 );
 
@@ -21,6 +22,7 @@ module mrs_ctrl
   logic                                               armed;
   logic                                               configured;
   logic                                               angle_hold;
+  logic                                               gen_pending;
   logic       [AXI_ADDR_W-1:RING_BASE_LSB]            ring_base;
   logic       [                       4:0]            ring_size_log;
   logic       [                      31:0]            ring_tail;
@@ -28,6 +30,7 @@ module mrs_ctrl
   logic       [                      23:0]            coal_timeout;
 
   logic                                               admit;
+  logic                                               admit_generated;
   logic                                               admit_slot;
   mrs_cfg_t                                           ctx             [2];
   mrs_owner_e                                         rc_owner        [2];
@@ -49,6 +52,8 @@ module mrs_ctrl
   logic       [                 ERR_W-1:0]            err_clear;
   logic       [                  N_RX-1:0]            clip_flags;
   logic       [                  N_RX-1:0]            clip_clear;
+  mrs_stt_status_t                                    stt_status;
+  logic       [               SIG_NUM-1:0][SIG_W-1:0] stt_sig;
 
   // Status word, completed with CONFIGURED and ARMED by the register file
   always_comb begin
@@ -73,6 +78,7 @@ module mrs_ctrl
     .apb            (apb),
     .tbl            (tbl),
     .admit          (admit),
+    .admit_generated(admit_generated),
     .set_in_use     (set_in_use),
     .angle_busy     (angle_busy),
     .status_flags   (status_flags),
@@ -82,6 +88,8 @@ module mrs_ctrl
     .err_status     (err_status),
     .clip_flags     (clip_flags),
     .counters       (counters),
+    .stt_status     (stt_status),
+    .stt_sig        (stt_sig),
     .irq_clear      (irq_clear),
     .err_clear      (err_clear),
     .clip_clear     (clip_clear),
@@ -90,6 +98,7 @@ module mrs_ctrl
     .armed          (armed),
     .configured     (configured),
     .angle_hold     (angle_hold),
+    .gen_pending    (gen_pending),
     .ring_base      (ring_base),
     .ring_size_log  (ring_size_log),
     .ring_tail      (ring_tail),
@@ -99,27 +108,30 @@ module mrs_ctrl
 
   // Sequencer
   mrs_ctrl_seq u_seq (
-    .clk          (clk),
-    .rst_n        (rst_n),
-    .configured   (configured),
-    .armed        (armed),
-    .angle_hold   (angle_hold),
-    .pending      (pending),
-    .acq          (acq),
-    .doppler_stage(doppler_stage),
-    .detect_stage (detect_stage),
-    .angle_stage  (angle_stage),
-    .admit        (admit),
-    .admit_slot   (admit_slot),
-    .ctx          (ctx),
-    .rc_owner     (rc_owner),
-    .dc_owner     (dc_owner),
-    .frame_next   (frame_next),
-    .acq_busy     (acq_busy),
-    .doppler_busy (doppler_busy),
-    .detect_busy  (detect_busy),
-    .angle_busy   (angle_busy),
-    .set_in_use   (set_in_use)
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .configured     (configured),
+    .armed          (armed),
+    .angle_hold     (angle_hold),
+    .gen_pending    (gen_pending),
+    .pending        (pending),
+    .acq            (acq),
+    .doppler_stage  (doppler_stage),
+    .detect_stage   (detect_stage),
+    .angle_stage    (angle_stage),
+    .sig            (sig),
+    .admit          (admit),
+    .admit_generated(admit_generated),
+    .admit_slot     (admit_slot),
+    .ctx            (ctx),
+    .rc_owner       (rc_owner),
+    .dc_owner       (dc_owner),
+    .frame_next     (frame_next),
+    .acq_busy       (acq_busy),
+    .doppler_busy   (doppler_busy),
+    .detect_busy    (detect_busy),
+    .angle_busy     (angle_busy),
+    .set_in_use     (set_in_use)
   );
 
   // Event status and counters
@@ -141,6 +153,8 @@ module mrs_ctrl
     .irq_status      (irq_status),
     .err_status      (err_status),
     .clip_flags      (clip_flags),
+    .stt_status      (stt_status),
+    .stt_sig         (stt_sig),
     .irq             (irq)
   );
 

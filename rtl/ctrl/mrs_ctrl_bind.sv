@@ -9,6 +9,8 @@ bind mrs_ctrl_seq mrs_ctrl_seq_chk u_seq_chk (
   .grant        (acq.grant),
   .grant_frame  (acq.frame),
   .grant_slot   (acq.slot),
+  .grant_generated(acq.req_generated),
+  .stream_count (stream_count_q),
   .acq_done     (acq.done),
   .acq_done_slot(acq.done_slot),
   .in_flight    (in_flight_q),
@@ -70,4 +72,17 @@ bind mrs_ctrl_counter mrs_ctrl_counter_chk #(
   .value   (value),
   .low_max (low_max_q),
   .low_near(low_near_q)
+);
+
+bind mrs_ctrl mrs_ctrl_stt_chk u_stt_chk (
+  .clk           (clk),
+  .rst_n         (rst_n),
+  .selftest_write(u_regs.write_ok && u_regs.selftest),
+  .gen_pending   (gen_pending),
+  .grant         (acq.grant),
+  .req_generated (acq.req_generated),
+  .stream_count  (u_seq.stream_count_q),
+  .stt_valid     (evt.stt_valid),
+  .stt_failed    (evt.stt_status.failed),
+  .irq_status    (irq_status)
 );

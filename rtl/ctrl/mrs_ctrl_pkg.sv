@@ -154,6 +154,9 @@ package mrs_ctrl_pkg;
   localparam int unsigned CHECK_ANGLE_TOL = 8;
   localparam int unsigned CHECK_ANGLE_SNR = 16;
 
+  // A tone-cell wrap count of -16 has no positive counterpart, so a commit refuses it
+  localparam logic signed [VEL_KS_W-1:0] CHECK_K_REFUSED = -5'sd16;
+
   // STATUS fields
   localparam int unsigned ST_CONFIGURED = 0;
   localparam int unsigned ST_ARMED = 1;

@@ -11,6 +11,7 @@ module mrs_ctrl_regs
 
   // Sequencer and writer state
   input logic               admit,
+  input logic               admit_generated,
   input logic [        1:0] set_in_use,
   input logic               angle_busy,
   input logic [       31:0] status_flags,
@@ -22,6 +23,8 @@ module mrs_ctrl_regs
   input  logic [  ERR_W-1:0]            err_status,
   input  logic [   N_RX-1:0]            clip_flags,
   input  logic [CNT_NUM-1:0][CNT_W-1:0] counters,
+  input  mrs_stt_status_t               stt_status,
+  input  logic [SIG_NUM-1:0][SIG_W-1:0] stt_sig,
   output logic [  IRQ_W-1:0]            irq_clear,
   output logic [  ERR_W-1:0]            err_clear,
   output logic [   N_RX-1:0]            clip_clear,
@@ -32,6 +35,7 @@ module mrs_ctrl_regs
   output logic                                  armed,
   output logic                                  configured,
   output logic                                  angle_hold,
+  output logic                                  gen_pending,
   output logic     [AXI_ADDR_W-1:RING_BASE_LSB] ring_base,
   output logic     [                       4:0] ring_size_log,
   output logic     [                      31:0] ring_tail,
@@ -46,52 +50,6 @@ module mrs_ctrl_regs
 
   localparam logic [4:0] RING_SIZE_RESET = 5'(RING_SIZE_LOG_MIN);
 
-  // Reset view of the pending set
-  function automatic mrs_cfg_t pending_reset();
-    mrs_cfg_t value;
-    value                    = '0;
-    value.n_tx               = 4'(N_TX_MAX);
-    value.n_loop             = 8'(N_LOOP_MAX);
-    value.n_samp             = 9'(N_SAMP_MAX);
-    value.n_range            = 9'(N_RANGE_MAX);
-    value.recip_ns           = 16'd256;
-    value.range_shift        = RANGE_SHIFT_RESET;
-    value.doppler_shift      = DOPPLER_SHIFT_RESET;
-    value.table_set          = 1'b0;
-    value.cfar_os            = CFAR_CTRL_RESET[0];
-    value.cfar_guard_range   = CFAR_CTRL_RESET[5:4];
-    value.cfar_guard_doppler = CFAR_CTRL_RESET[9:8];
-    value.cfar_train_range   = CFAR_CTRL_RESET[15:12];
-    value.cfar_train_doppler = CFAR_CTRL_RESET[19:16];
-    value.cfar_os_k          = CFAR_CTRL_RESET[28:24];
-    value.cfar_scale         = CFAR_SCALE_RESET;
-    value.dml_tau1           = DML_TAU1_RESET;
-    value.dml_tau_noise      = DML_TAU_NOISE_RESET;
-    value.dml_tau2           = DML_TAU2_RESET;
-    value.dml_req_cap        = DML_REQ_CAP_RESET;
-    value.intf_enable        = 1'b0;
-    value.intf_threshold     = 32'hFFFF_FFFF;
-    value.intf_taper         = 4'd0;
-    value.ddm                = 1'b0;
-    value.n_ddm              = N_DDM_RESET;
-    value.ddm_weak           = DDM_WEAK_RESET;
-    value.dmle               = 1'b0;
-    value.dmle_len           = DMLE_LEN_RESET;
-    value.dmle_tau1          = DMLE_TAU1_RESET;
-    value.dmle_tau_noise     = DMLE_TAU_NOISE_RESET;
-    value.dmle_tau2          = DMLE_TAU2_RESET;
-    value.vel                = 1'b0;
-    value.vel_k              = VEL_K_RESET;
-    value.vel_rho_even       = VEL_RHO_RESET;
-    value.vel_rho_odd        = VEL_RHO_RESET;
-    value.vel_mu_even        = '0;
-    value.vel_mu_odd         = '0;
-    value.vel_cand           = VEL_CAND_RESET;
-    value.vel_gain           = '0;
-    value.vel_weak           = VEL_WEAK_RESET;
-    return value;
-  endfunction
-
   // Length of a table in words, zero for an unknown ID
   function automatic logic [TBL_WORDS_W-1:0] table_words(input logic [TBL_ID_W-1:0] id);
     case (id)
@@ -104,6 +62,7 @@ module mrs_ctrl_regs
       TBL_PAIR:           return TBL_WORDS_W'(PAIR_WORDS);
       TBL_EL_DIRECTION:   return TBL_WORDS_W'(EL_DIRECTION_WORDS);
       TBL_EL_PAIR:        return TBL_WORDS_W'(EL_PAIR_WORDS);
+      TBL_TONE_WEIGHT:    return TBL_WORDS_W'(TONE_WEIGHT_WORDS);
       default:            return '0;
     endcase
   endfunction
@@ -122,11 +81,13 @@ module mrs_ctrl_regs
     kind = '0;
     kind.mapped = 1'b1;
     kind.in_pending = ((word >= REG_N_TX) && (word <= REG_DMLE_TAU2)) ||
+                      ((word >= REG_TONE_CTRL) && (word <= REG_SIG_REC_EXPECT)) ||
                       ((word >= REG_VEL_CTRL) && (word <= REG_VEL_WEAK));
     kind.ring_setup = (word == REG_RING_BASE_LO) || (word == REG_RING_BASE_HI) ||
                       (word == REG_RING_SIZE);
     case (word)
-      REG_ID, REG_STATUS, REG_FRAME_NEXT, REG_RING_HEAD, REG_CNT_FORMAT_ERRORS: begin
+      REG_ID, REG_STATUS, REG_FRAME_NEXT, REG_RING_HEAD, REG_CNT_FORMAT_ERRORS, REG_STT_STATUS,
+          REG_STT_SIG_RC, REG_STT_SIG_DC, REG_STT_SIG_REC: begin
         kind.read_only = 1'b1;
       end
       REG_CTRL, REG_IRQ_STATUS, REG_IRQ_ENABLE, REG_ERR_STATUS, REG_COAL_COUNT,
@@ -145,10 +106,10 @@ module mrs_ctrl_regs
   endfunction
 
   // Stored registers
-  mrs_cfg_t                                   pending_q;
   logic                                       armed_q;
   logic                                       configured_q;
   logic                                       angle_hold_q;
+  logic                                       gen_pending_q;
   logic          [                 IRQ_W-1:0] irq_enable_q;
   logic          [                      15:0] coal_count_q;
   logic          [                      23:0] coal_timeout_q;
@@ -179,12 +140,11 @@ module mrs_ctrl_regs
   logic                                       write;
   logic          [                      31:0] byte_mask;
   logic          [                      31:0] read_view;
+  logic          [                      31:0] pending_view;
   logic          [                      31:0] merged;
   logic                                       commit;
-  logic                                       geometry_ok;
-  logic                                       ddm_ok;
-  logic                                       dmle_ok;
-  logic                                       vel_ok;
+  logic                                       selftest;
+  logic                                       set_ok;
   logic          [                       4:0] ring_size_merged;
   logic                                       ring_size_ok;
   logic                                       table_large;
@@ -227,7 +187,10 @@ module mrs_ctrl_regs
     read_view = '0;
     case (addr)
       REG_ID:                read_view = BLOCK_ID;
-      REG_CTRL:              read_view[CTRL_ANGLE_HOLD] = angle_hold_q;
+      REG_CTRL: begin
+        read_view[CTRL_ANGLE_HOLD] = angle_hold_q;
+        read_view[CTRL_SELFTEST]   = gen_pending_q;
+      end
       REG_STATUS: begin
         read_view                = status_flags;
         read_view[ST_CONFIGURED] = configured_q;
@@ -252,65 +215,15 @@ module mrs_ctrl_regs
       REG_TBL_DATA:          read_view = '0;
       REG_CLIP_FLAGS:        read_view[N_RX-1:0] = clip_flags;
       REG_CNT_FORMAT_ERRORS: read_view = counters[CNT_FORMAT_ERRORS];
-      REG_N_TX:              read_view[3:0] = pending_q.n_tx;
-      REG_N_LOOP:            read_view[7:0] = pending_q.n_loop;
-      REG_N_SAMP:            read_view[8:0] = pending_q.n_samp;
-      REG_N_RANGE:           read_view[8:0] = pending_q.n_range;
-      REG_RECIP_NS:          read_view[15:0] = pending_q.recip_ns;
-      REG_RANGE_SHIFT:       read_view[7:0] = pending_q.range_shift;
-      REG_DOPPLER_SHIFT:     read_view[6:0] = pending_q.doppler_shift;
-      REG_TABLE_SET:         read_view[0] = pending_q.table_set;
-      REG_CFAR_CTRL: begin
-        read_view[0]     = pending_q.cfar_os;
-        read_view[5:4]   = pending_q.cfar_guard_range;
-        read_view[9:8]   = pending_q.cfar_guard_doppler;
-        read_view[15:12] = pending_q.cfar_train_range;
-        read_view[19:16] = pending_q.cfar_train_doppler;
-        read_view[28:24] = pending_q.cfar_os_k;
-      end
-      REG_CFAR_SCALE:        read_view[15:0] = pending_q.cfar_scale;
-      REG_DML_TAU1:          read_view[15:0] = pending_q.dml_tau1;
-      REG_DML_TAU_NOISE:     read_view[15:0] = pending_q.dml_tau_noise;
-      REG_DML_TAU2:          read_view[15:0] = pending_q.dml_tau2;
-      REG_DML_REQ_CAP:       read_view[12:0] = pending_q.dml_req_cap;
-      REG_INTF_CTRL: begin
-        read_view[0]    = pending_q.intf_enable;
-        read_view[11:8] = pending_q.intf_taper;
-      end
-      REG_INTF_THRESHOLD:    read_view = pending_q.intf_threshold;
-      REG_RC_BASE0_LO:       read_view[31:BASE_LSB] = pending_q.rc_base0[31:BASE_LSB];
-      REG_RC_BASE0_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.rc_base0[AXI_ADDR_W-1:32];
-      REG_RC_BASE1_LO:       read_view[31:BASE_LSB] = pending_q.rc_base1[31:BASE_LSB];
-      REG_RC_BASE1_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.rc_base1[AXI_ADDR_W-1:32];
-      REG_DC_BASE0_LO:       read_view[31:BASE_LSB] = pending_q.dc_base0[31:BASE_LSB];
-      REG_DC_BASE0_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.dc_base0[AXI_ADDR_W-1:32];
-      REG_DC_BASE1_LO:       read_view[31:BASE_LSB] = pending_q.dc_base1[31:BASE_LSB];
-      REG_DC_BASE1_HI:       read_view[AXI_ADDR_W-33:0] = pending_q.dc_base1[AXI_ADDR_W-1:32];
-      REG_CUBE_FORMAT:       read_view[CUBE_FORMAT_BFP] = pending_q.cube_bfp;
-      REG_MIMO_MODE:         read_view[MIMO_MODE_DDM] = pending_q.ddm;
-      REG_N_DDM:             read_view[3:0] = pending_q.n_ddm;
-      REG_DDM_WEAK:          read_view[DDM_WEAK_W-1:0] = pending_q.ddm_weak;
-      REG_DMLE_CTRL: begin
-        read_view[DMLE_CTRL_ENABLE]        = pending_q.dmle;
-        read_view[DMLE_CTRL_LEN+:EL_LEN_W] = pending_q.dmle_len;
-      end
-      REG_DMLE_TAU1:         read_view[15:0] = pending_q.dmle_tau1;
-      REG_DMLE_TAU_NOISE:    read_view[15:0] = pending_q.dmle_tau_noise;
-      REG_DMLE_TAU2:         read_view[15:0] = pending_q.dmle_tau2;
-      REG_VEL_CTRL: begin
-        read_view[VEL_CTRL_ENABLE]     = pending_q.vel;
-        read_view[VEL_CTRL_K+:VEL_K_W] = pending_q.vel_k;
-      end
-      REG_VEL_RHO_EVEN:      read_view[VEL_RHO_W-1:0] = pending_q.vel_rho_even;
-      REG_VEL_RHO_ODD:       read_view[VEL_RHO_W-1:0] = pending_q.vel_rho_odd;
-      REG_VEL_MU_EVEN:       read_view[VEL_MU_W-1:0] = pending_q.vel_mu_even;
-      REG_VEL_MU_ODD:        read_view[VEL_MU_W-1:0] = pending_q.vel_mu_odd;
-      REG_VEL_CAND:          read_view[VEL_MARGIN_W-1:0] = pending_q.vel_cand;
-      REG_VEL_GAIN:          read_view[VEL_MARGIN_W-1:0] = pending_q.vel_gain;
-      REG_VEL_WEAK:          read_view[VEL_MARGIN_W-1:0] = pending_q.vel_weak;
+      REG_STT_STATUS:        read_view = stt_status;
+      REG_STT_SIG_RC:        read_view = stt_sig[SIG_RC];
+      REG_STT_SIG_DC:        read_view = stt_sig[SIG_DC];
+      REG_STT_SIG_REC:       read_view = stt_sig[SIG_REC];
       default: begin
         if (addr >= REG_CNT_FIRST && addr < REG_CNT_FIRST + REG_ADDR_W'(CNT_RUN)) begin
           read_view = counter_view;
+        end else begin
+          read_view = pending_view;
         end
       end
     endcase
@@ -323,35 +236,22 @@ module mrs_ctrl_regs
   // are merged here without the read view, which keeps the ring head pin and
   // the counter reads off the path to the write enables.
   assign commit = (addr == REG_CTRL) && byte_mask[CTRL_COMMIT] && pwdata_q[CTRL_COMMIT];
+  assign selftest = (addr == REG_CTRL) && byte_mask[CTRL_SELFTEST] && pwdata_q[CTRL_SELFTEST];
   assign ring_size_merged = (ring_size_q & ~byte_mask[4:0]) | (pwdata_q[4:0] & byte_mask[4:0]);
   assign ring_size_ok = (ring_size_merged >= 5'(RING_SIZE_LOG_MIN)) &&
                         (ring_size_merged <= 5'(RING_SIZE_LOG_MAX));
 
-  assign geometry_ok = (pending_q.n_tx >= 4'(N_TX_MIN)) && (pending_q.n_tx <= 4'(N_TX_MAX)) &&
-                       (pending_q.n_loop >= 8'(N_LOOP_MIN)) &&
-                       (pending_q.n_loop <= 8'(N_LOOP_MAX)) &&
-                       !pending_q.n_samp[0] && (pending_q.n_samp >= 9'(N_SAMP_MIN)) &&
-                       (pending_q.n_samp <= 9'(N_SAMP_MAX)) &&
-                       !pending_q.n_range[0] && (pending_q.n_range >= 9'(N_RANGE_MIN)) &&
-                       (pending_q.n_range <= 9'(N_RANGE_MAX));
-
-  // A DDM frame needs two sub-bands or more and at least one empty sub-band
-  assign ddm_ok = !pending_q.ddm ||
-                  ((pending_q.n_tx >= 4'(DDM_M_MIN)) && (pending_q.n_ddm >= 4'(N_DDM_MIN)) &&
-                   (pending_q.n_ddm < pending_q.n_tx));
-
-  // Check the elevation element count only with elevation DML on
-  assign dmle_ok = !pending_q.dmle ||
-                   ((pending_q.dmle_len >= EL_LEN_W'(DMLE_LEN_MIN)) &&
-                    (pending_q.dmle_len <= EL_LEN_W'(DMLE_LEN_MAX)));
-
-  // Check the velocity disambiguation limits only with the feature on, which DDM excludes
-  assign vel_ok = !pending_q.vel ||
-                  (!pending_q.ddm && (pending_q.vel_k != '0) &&
-                   (pending_q.vel_rho_even >= VEL_RHO_MIN) &&
-                   (pending_q.vel_rho_even <= VEL_RHO_MAX) &&
-                   (pending_q.vel_rho_odd >= VEL_RHO_MIN) &&
-                   (pending_q.vel_rho_odd <= VEL_RHO_MAX));
+  // Pending set and its commit checks
+  mrs_ctrl_pending u_pending (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .write    (write_ok),
+    .addr     (addr),
+    .merged   (merged),
+    .read_view(pending_view),
+    .set_ok   (set_ok),
+    .pending  (pending)
+  );
 
   // Table writes are judged on the in-use and busy state before this cycle
   assign table_large = (tbl_id_q == TBL_DIRECTION) || (tbl_id_q == TBL_PAIR) ||
@@ -371,7 +271,7 @@ module mrs_ctrl_regs
       if (kind_q.in_pending && armed_q) begin
         refused = 1'b1;
       end
-      if (commit && !armed_q && !(geometry_ok && ddm_ok && dmle_ok && vel_ok)) begin
+      if (commit && !armed_q && !set_ok) begin
         refused = 1'b1;
       end
       if (kind_q.ring_setup && configured_q) begin
@@ -452,70 +352,16 @@ module mrs_ctrl_regs
     end
   end
 
-  // Pending set
+  // Self-test request, pending until the generated frame's admission. A
+  // request decided in the cycle of that admission finds the bit set and is
+  // dropped with it.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pending_q <= pending_reset();
-    end else if (write_ok) begin
-      case (addr)
-        REG_N_TX:           pending_q.n_tx <= merged[3:0];
-        REG_N_LOOP:         pending_q.n_loop <= merged[7:0];
-        REG_N_SAMP:         pending_q.n_samp <= merged[8:0];
-        REG_N_RANGE:        pending_q.n_range <= merged[8:0];
-        REG_RECIP_NS:       pending_q.recip_ns <= merged[15:0];
-        REG_RANGE_SHIFT:    pending_q.range_shift <= merged[7:0];
-        REG_DOPPLER_SHIFT:  pending_q.doppler_shift <= merged[6:0];
-        REG_TABLE_SET:      pending_q.table_set <= merged[0];
-        REG_CFAR_CTRL: begin
-          pending_q.cfar_os            <= merged[0];
-          pending_q.cfar_guard_range   <= merged[5:4];
-          pending_q.cfar_guard_doppler <= merged[9:8];
-          pending_q.cfar_train_range   <= merged[15:12];
-          pending_q.cfar_train_doppler <= merged[19:16];
-          pending_q.cfar_os_k          <= merged[28:24];
-        end
-        REG_CFAR_SCALE:     pending_q.cfar_scale <= merged[15:0];
-        REG_DML_TAU1:       pending_q.dml_tau1 <= merged[15:0];
-        REG_DML_TAU_NOISE:  pending_q.dml_tau_noise <= merged[15:0];
-        REG_DML_TAU2:       pending_q.dml_tau2 <= merged[15:0];
-        REG_DML_REQ_CAP:    pending_q.dml_req_cap <= merged[12:0];
-        REG_INTF_CTRL: begin
-          pending_q.intf_enable <= merged[0];
-          pending_q.intf_taper  <= merged[11:8];
-        end
-        REG_INTF_THRESHOLD: pending_q.intf_threshold <= merged;
-        REG_RC_BASE0_LO:    pending_q.rc_base0[31:BASE_LSB] <= merged[31:BASE_LSB];
-        REG_RC_BASE0_HI:    pending_q.rc_base0[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
-        REG_RC_BASE1_LO:    pending_q.rc_base1[31:BASE_LSB] <= merged[31:BASE_LSB];
-        REG_RC_BASE1_HI:    pending_q.rc_base1[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
-        REG_DC_BASE0_LO:    pending_q.dc_base0[31:BASE_LSB] <= merged[31:BASE_LSB];
-        REG_DC_BASE0_HI:    pending_q.dc_base0[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
-        REG_DC_BASE1_LO:    pending_q.dc_base1[31:BASE_LSB] <= merged[31:BASE_LSB];
-        REG_DC_BASE1_HI:    pending_q.dc_base1[AXI_ADDR_W-1:32] <= merged[AXI_ADDR_W-33:0];
-        REG_CUBE_FORMAT:    pending_q.cube_bfp <= merged[CUBE_FORMAT_BFP];
-        REG_MIMO_MODE:      pending_q.ddm <= merged[MIMO_MODE_DDM];
-        REG_N_DDM:          pending_q.n_ddm <= merged[3:0];
-        REG_DDM_WEAK:       pending_q.ddm_weak <= merged[DDM_WEAK_W-1:0];
-        REG_DMLE_CTRL: begin
-          pending_q.dmle     <= merged[DMLE_CTRL_ENABLE];
-          pending_q.dmle_len <= merged[DMLE_CTRL_LEN+:EL_LEN_W];
-        end
-        REG_DMLE_TAU1:      pending_q.dmle_tau1 <= merged[15:0];
-        REG_DMLE_TAU_NOISE: pending_q.dmle_tau_noise <= merged[15:0];
-        REG_DMLE_TAU2:      pending_q.dmle_tau2 <= merged[15:0];
-        REG_VEL_CTRL: begin
-          pending_q.vel   <= merged[VEL_CTRL_ENABLE];
-          pending_q.vel_k <= merged[VEL_CTRL_K+:VEL_K_W];
-        end
-        REG_VEL_RHO_EVEN:   pending_q.vel_rho_even <= merged[VEL_RHO_W-1:0];
-        REG_VEL_RHO_ODD:    pending_q.vel_rho_odd <= merged[VEL_RHO_W-1:0];
-        REG_VEL_MU_EVEN:    pending_q.vel_mu_even <= merged[VEL_MU_W-1:0];
-        REG_VEL_MU_ODD:     pending_q.vel_mu_odd <= merged[VEL_MU_W-1:0];
-        REG_VEL_CAND:       pending_q.vel_cand <= merged[VEL_MARGIN_W-1:0];
-        REG_VEL_GAIN:       pending_q.vel_gain <= merged[VEL_MARGIN_W-1:0];
-        REG_VEL_WEAK:       pending_q.vel_weak <= merged[VEL_MARGIN_W-1:0];
-        default:            ;
-      endcase
+      gen_pending_q <= 1'b0;
+    end else if (admit_generated) begin
+      gen_pending_q <= 1'b0;
+    end else if (write_ok && selftest) begin
+      gen_pending_q <= 1'b1;
     end
   end
 
@@ -567,10 +413,10 @@ module mrs_ctrl_regs
   end
 
   // Outputs
-  assign pending = pending_q;
   assign armed = armed_q;
   assign configured = configured_q;
   assign angle_hold = angle_hold_q;
+  assign gen_pending = gen_pending_q;
   assign ring_base = ring_base_q;
   assign ring_size_log = ring_size_q;
   assign ring_tail = ring_tail_q;

@@ -19,8 +19,8 @@ module mrs_ctrl_regs_chk
   input logic                angle_hold,
   input logic                angle_busy,
   input logic                irq,
-  input logic [         4:0] irq_status,
-  input logic [         4:0] irq_enable
+  input logic [   IRQ_W-1:0] irq_status,
+  input logic [   IRQ_W-1:0] irq_enable
 );
 
   // One wait state: PREADY follows the first access cycle and nothing else

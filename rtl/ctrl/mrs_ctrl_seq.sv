@@ -10,6 +10,7 @@ module mrs_ctrl_seq
   input logic     configured,
   input logic     armed,
   input logic     angle_hold,
+  input logic     gen_pending,
   input mrs_cfg_t pending,
 
   // Stages
@@ -17,9 +18,11 @@ module mrs_ctrl_seq
   mrs_stage_if.seq doppler_stage,
   mrs_stage_if.seq detect_stage,
   mrs_stage_if.seq angle_stage,
+  mrs_sig_if.ctrl  sig,
 
   // Frame state
   output logic                     admit,
+  output logic                     admit_generated,
   output logic                     admit_slot,
   output mrs_cfg_t                 ctx         [2],
   output mrs_owner_e               rc_owner    [2],
@@ -34,6 +37,7 @@ module mrs_ctrl_seq
 
   // Frame slots
   logic       [FRAME_W-1:0] frame_next_q;
+  logic       [FRAME_W-1:0] stream_count_q;
   logic                     grant_q;
   logic       [        1:0] in_flight_q;
   logic       [        1:0] acq_done_q;
@@ -66,6 +70,7 @@ module mrs_ctrl_seq
   logic                     angle_aborted_q;
 
   logic                     slot;
+  mrs_cfg_t                 admitted_set;
   logic                     doppler_go;
   logic                     detect_go;
   logic                     angle_go;
@@ -94,21 +99,34 @@ module mrs_ctrl_seq
   assign angle_go = !angle_busy_q && in_flight_q[angle_next_q] && detect_done_q[angle_next_q] &&
                     !angle_hold;
 
+  assign admit_generated = admit && acq.req_generated;
+
   assign doppler_done = doppler_busy_q && doppler_stage.done;
   assign detect_done = detect_busy_q && detect_stage.done;
   assign angle_done = angle_busy_q && angle_stage.done;
 
-  // Admission
+  // Admission. Generated frames take a frame number but no stream count.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      frame_next_q <= '0;
-      grant_q      <= 1'b0;
+      frame_next_q   <= '0;
+      stream_count_q <= '0;
+      grant_q        <= 1'b0;
     end else begin
       grant_q <= admit;
       if (admit) begin
         frame_next_q <= frame_next_q + 1'b1;
       end
+      if (admit && !acq.req_generated) begin
+        stream_count_q <= stream_count_q + 1'b1;
+      end
     end
+  end
+
+  // Take the armed set, or keep the set of the frame before
+  always_comb begin
+    admitted_set              = armed ? pending : ctx_q[!slot];
+    admitted_set.generated    = acq.req_generated;
+    admitted_set.stream_count = stream_count_q;
   end
 
   // Per-slot progress
@@ -146,13 +164,13 @@ module mrs_ctrl_seq
       end
     end
 
-    // Take the armed set, or keep the set of the frame before. The reset value
-    // is never used by a frame, and only keeps the contexts known.
+    // Slot context. The reset value is never used by a frame, and only keeps
+    // the contexts known.
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         ctx_q[s] <= '0;
       end else if (admit && (slot == 1'(s))) begin
-        ctx_q[s] <= armed ? pending : ctx_q[1-s];
+        ctx_q[s] <= admitted_set;
       end
     end
 
@@ -254,6 +272,7 @@ module mrs_ctrl_seq
   assign acq.grant             = admit;
   assign acq.frame             = frame_next_q;
   assign acq.slot              = slot;
+  assign acq.gen_pending       = gen_pending;
 
   assign doppler_stage.start   = doppler_start_q;
   assign doppler_stage.frame   = doppler_frame_q;
@@ -269,6 +288,12 @@ module mrs_ctrl_seq
   assign angle_stage.frame     = angle_frame_q;
   assign angle_stage.slot      = angle_slot_q;
   assign angle_stage.aborted   = angle_aborted_q;
+
+  // Signature clears at the admission and at the Doppler start
+  assign sig.rc_clear          = admit;
+  assign sig.rc_clear_slot     = slot;
+  assign sig.dc_clear          = doppler_start_q;
+  assign sig.dc_clear_slot     = doppler_slot_q;
 
   // State for the registers
   assign admit_slot            = slot;

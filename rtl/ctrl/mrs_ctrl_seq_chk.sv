@@ -11,6 +11,8 @@ module mrs_ctrl_seq_chk
   input logic                                  grant,
   input logic       [FRAME_W-1:0]              grant_frame,
   input logic                                  grant_slot,
+  input logic                                  grant_generated,
+  input logic       [FRAME_W-1:0]              stream_count,
   input logic                                  acq_done,
   input logic                                  acq_done_slot,
   input logic       [        1:0]              in_flight,
@@ -41,7 +43,8 @@ module mrs_ctrl_seq_chk
   a_armed_configured :
   assert property (@(posedge clk) disable iff (!rst_n) armed |-> configured);
 
-  // An admission takes the armed set, or else the set of the frame before
+  // An admission takes the armed set, or else the set of the frame before,
+  // with its own generated flag and stream count
   logic     admitted_q;
   logic     admitted_slot_q;
   mrs_cfg_t admitted_set_q;
@@ -56,7 +59,9 @@ module mrs_ctrl_seq_chk
 
   always_ff @(posedge clk) begin
     admitted_slot_q <= grant_slot;
-    admitted_set_q  <= armed ? pending : (grant_slot ? ctx[0] : ctx[1]);
+    admitted_set_q              <= armed ? pending : (grant_slot ? ctx[0] : ctx[1]);
+    admitted_set_q.generated    <= grant_generated;
+    admitted_set_q.stream_count <= stream_count;
   end
 
   a_admit_set :
@@ -89,6 +94,16 @@ module mrs_ctrl_seq_chk
                                      (ctx[s].vel_rho_even <= VEL_RHO_MAX) &&
                                      (ctx[s].vel_rho_odd >= VEL_RHO_MIN) &&
                                      (ctx[s].vel_rho_odd <= VEL_RHO_MAX));
+  end
+
+  // A frame in flight has a tone cell inside its range bins, a wrap count
+  // above -16 and a noise width of 16 bits or less
+  for (genvar s = 0; s < 2; s++) begin : g_tone
+    a_tone_limits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      in_flight[s] |-> (!ctx[s].check_cell || ({1'b0, ctx[s].check_range} < ctx[s].n_range)) &&
+                       (ctx[s].check_k != -5'sd16) &&
+                       (ctx[s].tone_noise <= TONE_NOISE_W'(TONE_NOISE_MAX)));
   end
 
   // Acquisition ends once per admitted frame

@@ -28,6 +28,8 @@ module mrs_ctrl_stat
   output logic       [  IRQ_W-1:0]            irq_status,
   output logic       [  ERR_W-1:0]            err_status,
   output logic       [   N_RX-1:0]            clip_flags,
+  output mrs_stt_status_t                     stt_status,
+  output logic       [SIG_NUM-1:0][SIG_W-1:0] stt_sig,
   output logic                                irq
 );
 
@@ -43,6 +45,8 @@ module mrs_ctrl_stat
   logic       [  ERR_W-1:0]            err_q;
   logic       [  ERR_W-1:0]            err_set;
   logic       [   N_RX-1:0]            clip_q;
+  mrs_stt_status_t                     stt_status_q;
+  logic       [SIG_NUM-1:0][SIG_W-1:0] stt_sig_q;
 
   // Frame status per slot, cleared at admission, events win over the clear
   for (genvar s = 0; s < 2; s++) begin : g_fstat
@@ -163,6 +167,7 @@ module mrs_ctrl_stat
     irq_set[IRQ_ABORT]      = evt.line_abort;
     irq_set[IRQ_ERROR]      = |(err_set & ~err_q);
     irq_set[IRQ_RING_FULL]  = evt.ring_full;
+    irq_set[IRQ_SELFTEST]   = evt.stt_valid && evt.stt_status.failed;
   end
 
   // Sticky bits, an event wins over a clear in the same cycle
@@ -177,6 +182,19 @@ module mrs_ctrl_stat
       err_q  <= (err_q & ~err_clear) | err_set;
       irq_q  <= irq_next;
       clip_q <= (clip_q & ~clip_clear) | evt.clip;
+    end
+  end
+
+  // Self-test result of the last frame with the tone on, reserved bits kept at zero
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stt_status_q <= '0;
+      stt_sig_q    <= '0;
+    end else if (evt.stt_valid) begin
+      stt_status_q              <= evt.stt_status;
+      stt_status_q.reserved_hi  <= '0;
+      stt_status_q.reserved_sig <= '0;
+      stt_sig_q                 <= evt.stt_sig;
     end
   end
 
@@ -195,6 +213,8 @@ module mrs_ctrl_stat
   assign irq_status = irq_q;
   assign err_status = err_q;
   assign clip_flags = clip_q;
+  assign stt_status = stt_status_q;
+  assign stt_sig    = stt_sig_q;
   assign irq        = irq_line_q;
 
   // The head count is read by the register file directly

@@ -63,7 +63,7 @@ module mrs_top
   // Register the block reset once per unit. Either reset input clears the
   // units from the next cycle on, and the AXI port guard also takes axi_rst_n
   // directly.
-  localparam int unsigned UNITS = 13;
+  localparam int unsigned UNITS = 14;
 
   logic ctrl_rst_n;
   logic ingest_rst_n;
@@ -78,6 +78,7 @@ module mrs_top
   logic dml2_rst_n;
   logic dmle_rst_n;
   logic pcw_rst_n;
+  logic tone_rst_n;
 
   mrs_reset_reg #(
     .COPIES(UNITS)
@@ -87,7 +88,7 @@ module mrs_top
     .axi_rst_n (axi_rst_n),
     .unit_rst_n({ctrl_rst_n, ingest_rst_n, range_fft_rst_n, mem_rst_n, doppler_rst_n,
                  cfar_rst_n, vel_rst_n, snap_rst_n, bf_rst_n, dml1_rst_n, dml2_rst_n,
-                 dmle_rst_n, pcw_rst_n})
+                 dmle_rst_n, pcw_rst_n, tone_rst_n})
   );
 
   // Links between units
@@ -108,6 +109,8 @@ module mrs_top
   mrs_rd_if    snap_rd ();
   mrs_wr_if    ring_wr ();
   mrs_prod_if  prod ();
+  mrs_tone_if  tone_link ();
+  mrs_sig_if   sig ();
 
   mrs_hs_if #(.W($bits(mrs_smp_t))) smp (
     .clk  (clk),
@@ -205,6 +208,7 @@ module mrs_top
     .doppler_stage(doppler_stage),
     .detect_stage (detect_stage),
     .angle_stage  (angle_stage),
+    .sig          (sig),
     .irq          (irq)
   );
 
@@ -219,8 +223,17 @@ module mrs_top
     .s_axis_tlast (s_axis_tlast),
     .cfg          (cfg),
     .acq          (acq),
+    .tone         (tone_link),
     .smp          (smp),
     .evt          (evt)
+  );
+
+  mrs_tone u_tone (
+    .clk  (clk),
+    .rst_n(tone_rst_n),
+    .cfg  (cfg),
+    .tbl  (tbl),
+    .tone (tone_link)
   );
 
   mrs_range_fft u_range_fft (
@@ -245,6 +258,7 @@ module mrs_top
     .snap_rd  (snap_rd),
     .ring_wr  (ring_wr),
     .evt      (evt),
+    .sig      (sig),
     .axi      (axi)
   );
 
@@ -349,6 +363,7 @@ module mrs_top
     .dml2_res   (dml2_res),
     .dmle_res   (dmle_res),
     .ring_wr    (ring_wr),
+    .sig        (sig),
     .evt        (evt)
   );
 

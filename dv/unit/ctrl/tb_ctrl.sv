@@ -44,6 +44,7 @@ module tb_ctrl;
   mrs_stage_if doppler_stage ();
   mrs_stage_if detect_stage ();
   mrs_stage_if angle_stage ();
+  mrs_sig_if sig ();
   logic irq;
 
   mrs_ctrl u_dut (
@@ -57,6 +58,7 @@ module tb_ctrl;
     .doppler_stage(doppler_stage),
     .detect_stage (detect_stage),
     .angle_stage  (angle_stage),
+    .sig          (sig),
     .irq          (irq)
   );
 
@@ -99,6 +101,8 @@ module tb_ctrl;
   int stage_delay_max     [3] = '{30, 10, 60};
   int stage_delay_min     [3] = '{0, 0, 0};
   bit manual_req = 0;
+  bit manual_generated = 0;
+  bit serve_selftest = 0;
 
   typedef struct {
     bit     slot;
@@ -109,29 +113,38 @@ module tb_ctrl;
   acq_end_t acq_queue      [$];
   int       stage_countdown[3] = '{-1, -1, -1};
 
-  // Frame starts and admission
+  // Frame starts and admission. With serve_selftest set, a pending self-test
+  // request turns the request into one for a generated frame, also while a
+  // frame start waits for its slot.
   initial begin
     acq.req = 1'b0;
+    acq.req_generated = 1'b0;
     forever begin
       @(negedge clk);
       if (!block_rst_n) begin
         acq.req = manual_req;
+        acq.req_generated = manual_req && manual_generated;
       end else if (manual_req) begin
         acq.req = 1'b1;
+        acq.req_generated = manual_generated;
       end else if (ingest_auto && frames_to_send > 0) begin
         repeat ($urandom_range(ingest_gap_max, 0)) @(negedge clk);
         if (block_rst_n && ingest_auto) begin
           acq.req = 1'b1;
+          acq.req_generated = serve_selftest && acq.gen_pending;
           #2;
           while (!acq.grant && block_rst_n) begin
             @(negedge clk);
+            acq.req_generated = serve_selftest && acq.gen_pending;
             #2;
           end
           @(negedge clk);
           acq.req = 1'b0;
+          acq.req_generated = 1'b0;
         end
       end else begin
         acq.req = 1'b0;
+        acq.req_generated = 1'b0;
       end
     end
   end
@@ -229,6 +242,12 @@ module tb_ctrl;
   events_t ev_drive = '0;
   logic [31:0] ring_head_drive = '0;
 
+  // Self-test results, random only in the self-test steps
+  bit stt_random = 0;
+  logic stt_valid_drive = 1'b0;
+  mrs_stt_status_t stt_status_drive = '0;
+  logic [SIG_NUM-1:0][SIG_W-1:0] stt_sig_drive = '0;
+
   function automatic bit chance();
     return $urandom_range(999, 0) < event_rate;
   endfunction
@@ -268,6 +287,11 @@ module tb_ctrl;
           ring_head_drive = ring_head_drive + 1;
         end
       end
+      if (stt_random) begin
+        stt_valid_drive  = chance();
+        stt_status_drive = mrs_stt_status_t'($urandom);
+        stt_sig_drive    = {$urandom, $urandom, $urandom};
+      end
     end
   end
 
@@ -300,6 +324,9 @@ module tb_ctrl;
     evt.records_irq           = ev_drive.records_irq;
     evt.frame_done            = ev_drive.frame_done;
     evt.ring_head             = ring_head_drive;
+    evt.stt_valid             = stt_valid_drive;
+    evt.stt_status            = stt_status_drive;
+    evt.stt_sig               = stt_sig_drive;
   end
 
   // ---------------------------------------------------------------------------
@@ -378,6 +405,8 @@ module tb_ctrl;
 
   `include "tb_ctrl_vel.svh"
 
+  `include "tb_ctrl_stt.svh"
+
   initial begin
     int seed = 1;
     void'($value$plusargs("seed=%d", seed));
@@ -410,6 +439,17 @@ module tb_ctrl;
     step_vel_commit_check();
     step_vel_contexts();
     step_vel_long_detection();
+    step_stt_reset_values();
+    step_stt_registers();
+    step_stt_commit_check();
+    step_stt_table();
+    step_stt_request();
+    step_stt_same_cycle();
+    step_stt_waiting_frame();
+    step_stt_stream_count();
+    step_stt_results();
+    step_stt_reset();
+    step_stt_traffic();
     step_reset_traffic();
 
     $display(
@@ -421,10 +461,20 @@ module tb_ctrl;
     $display(
       "coverage: velocity disambiguation commits %0d accepted, %0d refused, Doppler starts held by detection %0d",
       cov_vel_accepted, cov_vel_refused, cov_doppler_after_detect);
+    $display(
+      "coverage: generated admissions %0d, self-test requests in a stream admission cycle %0d, in a generated admission cycle %0d, while pending %0d",
+      cov_gen_admissions, cov_selftest_stream_cycle, cov_selftest_gen_cycle,
+      cov_selftest_while_pending);
+    $display(
+      "coverage: self-test commits %0d accepted, %0d refused, tone table writes refused in use %0d, SELFTEST interrupts %0d",
+      cov_tone_accepted, cov_tone_refused, cov_tone_table_in_use, cov_stt_irq);
     if (cov_same_cycle_write == 0 || cov_same_cycle_commit == 0 || cov_w1c_vs_event == 0 ||
         cov_tbl_in_use == 0 || cov_admit_stall == 0 || cov_aborted_stages == 0 ||
         cov_el_table_writes == 0 || cov_el_table_refused == 0 || cov_vel_accepted == 0 ||
-        cov_vel_refused == 0 || cov_doppler_after_detect == 0) begin
+        cov_vel_refused == 0 || cov_doppler_after_detect == 0 || cov_gen_admissions == 0 ||
+        cov_selftest_stream_cycle == 0 || cov_selftest_gen_cycle == 0 ||
+        cov_selftest_while_pending == 0 || cov_tone_accepted == 0 || cov_tone_refused == 0 ||
+        cov_tone_table_in_use == 0 || cov_stt_irq == 0) begin
       fail("a required case was not reached");
     end
     if (errors != 0) begin

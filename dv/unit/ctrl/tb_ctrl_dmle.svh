@@ -186,7 +186,7 @@
           expect_dmle_context(m_frames - 1, set);
         end else begin
           refused++;
-          if (f_ctx[m_frames-1] !== f_ctx[m_frames-2])
+          if (!same_set(f_ctx[m_frames-1], f_ctx[m_frames-2]))
             fail($sformatf("a refused commit of LEN %0d changed the next frame's set", len));
         end
       end

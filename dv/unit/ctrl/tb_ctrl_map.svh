@@ -22,6 +22,10 @@ localparam logic [15:0] A_CNT_FIRST = 16'h080;
 localparam logic [15:0] A_CNT_LAST = 16'h0A8;
 localparam logic [15:0] A_CLIP_FLAGS = 16'h0AC;
 localparam logic [15:0] A_CNT_FORMAT_ERRORS = 16'h0B0;
+localparam logic [15:0] A_STT_STATUS = 16'h0C0;
+localparam logic [15:0] A_STT_SIG_RC = 16'h0C4;
+localparam logic [15:0] A_STT_SIG_DC = 16'h0C8;
+localparam logic [15:0] A_STT_SIG_REC = 16'h0CC;
 localparam logic [15:0] A_N_TX = 16'h100;
 localparam logic [15:0] A_N_LOOP = 16'h104;
 localparam logic [15:0] A_N_SAMP = 16'h108;
@@ -55,6 +59,17 @@ localparam logic [15:0] A_DMLE_TAU1 = 16'h174;
 localparam logic [15:0] A_DMLE_TAU_NOISE = 16'h178;
 localparam logic [15:0] A_DMLE_TAU2 = 16'h17C;
 localparam logic [15:0] A_LAST = A_DMLE_TAU2;
+localparam logic [15:0] A_TONE_CTRL = 16'h184;
+localparam logic [15:0] A_TONE_ALPHA = 16'h188;
+localparam logic [15:0] A_TONE_BETA = 16'h18C;
+localparam logic [15:0] A_TONE_SEED = 16'h190;
+localparam logic [15:0] A_CHECK_CELL = 16'h194;
+localparam logic [15:0] A_CHECK_ANGLE = 16'h198;
+localparam logic [15:0] A_SIG_CTRL = 16'h19C;
+localparam logic [15:0] A_SIG_RC_EXPECT = 16'h1A0;
+localparam logic [15:0] A_SIG_DC_EXPECT = 16'h1A4;
+localparam logic [15:0] A_SIG_REC_EXPECT = 16'h1A8;
+localparam logic [15:0] A_TONE_LAST = A_SIG_REC_EXPECT;
 localparam logic [15:0] A_VEL_CTRL = 16'h1C0;
 localparam logic [15:0] A_VEL_RHO_EVEN = 16'h1C4;
 localparam logic [15:0] A_VEL_RHO_ODD = 16'h1C8;
@@ -72,6 +87,14 @@ localparam logic [31:0] ID_EXP = 32'h4D52_0104;
 localparam int ERR_BITS = 10;
 localparam logic [31:0] ERR_ALL = 32'h3FF;
 localparam int E_FORMAT = 9;
+
+// Interrupt status bits
+localparam int IRQ_BITS = 6;
+localparam logic [31:0] IRQ_ALL = 32'h3F;
+localparam int I_SELFTEST = 5;
+
+// CTRL fields
+localparam int CTRL_SELFTEST_BIT = 2;
 
 // Counter order from CNT_FRAMES
 localparam int C_FRAMES = 0;
@@ -115,6 +138,18 @@ localparam logic [31:0] VEL_WEAK_RESET_EXP = 32'h0100;
 localparam int VEL_RHO_MIN_EXP = 'h2000;
 localparam int VEL_RHO_MAX_EXP = 'h7FFF;
 
+// Self-test fields and limits
+localparam int TONE_NOISE_LSB = 8;
+localparam int TONE_NOISE_MAX_EXP = 16;
+localparam int CELL_RANGE_LSB = 0;
+localparam int CELL_DOPPLER_LSB = 8;
+localparam int CELL_K_LSB = 16;
+localparam int CELL_ENABLE_BIT = 31;
+localparam int ANGLE_TOL_LSB = 8;
+localparam int ANGLE_SNR_LSB = 16;
+localparam int TONE_WEIGHT_WORDS_EXP = 192;
+localparam int TBL_TONE_WEIGHT_ID = 10;
+
 // Reset values of the tuning registers whose values the datapath sets
 localparam logic [31:0] TAU1_RESET_EXP = 32'd1311;
 localparam logic [31:0] TAU_NOISE_RESET_EXP = 32'd342;
@@ -144,9 +179,9 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
     A_STATUS: info.read_only = 1;
     A_IRQ_STATUS: begin
       info.w1c  = 1;
-      info.mask = 32'h1F;
+      info.mask = IRQ_ALL;
     end
-    A_IRQ_ENABLE: info.mask = 32'h1F;
+    A_IRQ_ENABLE: info.mask = IRQ_ALL;
     A_ERR_STATUS: begin
       info.w1c  = 1;
       info.mask = ERR_ALL;
@@ -170,6 +205,7 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
       info.mask = 32'hFFFF;
     end
     A_CNT_FORMAT_ERRORS: info.read_only = 1;
+    A_STT_STATUS, A_STT_SIG_RC, A_STT_SIG_DC, A_STT_SIG_REC: info.read_only = 1;
     default: begin
       if (a >= A_CNT_FIRST && a <= A_CNT_LAST) begin
         info.read_only = 1;
@@ -260,6 +296,16 @@ function automatic reg_info_t reg_info(input logic [15:0] addr);
           end
           default: info.mask = 32'hFF;
         endcase
+      end else if (a >= A_TONE_CTRL && a <= A_TONE_LAST) begin
+        info.pending = 1;
+        case (a)
+          A_TONE_CTRL: info.mask = 32'h1F01;
+          A_TONE_ALPHA, A_TONE_BETA: info.mask = 32'hFF_FFFF;
+          A_CHECK_CELL: info.mask = 32'h801F_7FFF;
+          A_CHECK_ANGLE: info.mask = 32'h1FF_FFFF;
+          A_SIG_CTRL: info.mask = 32'h7;
+          default: ;
+        endcase
       end else if (a >= A_VEL_CTRL && a <= A_VEL_LAST) begin
         info.pending = 1;
         info.mask = 32'hFFFF;
@@ -293,8 +339,14 @@ function automatic int table_words_exp(input int id);
     6: return PAIR_WORDS_EXP;
     7: return EL_DIRECTION_WORDS_EXP;
     8: return EL_PAIR_WORDS_EXP;
+    10: return TONE_WEIGHT_WORDS_EXP;
     default: return 0;
   endcase
+endfunction
+
+// Tables with two sets, each written only while no frame in flight names it
+function automatic bit small_table(input int id);
+  return id <= 4 || id == TBL_TONE_WEIGHT_ID;
 endfunction
 
 // Tables with one copy, written only under ANGLE_HOLD with the angle stage idle

@@ -3,7 +3,7 @@
   logic       [31:0] m_reg                     [   N_WORDS];
   bit                m_armed;
   bit                m_configured;
-  logic       [ 4:0] m_irq;
+  logic       [IRQ_BITS-1:0] m_irq;
   logic       [ERR_BITS-1:0] m_err;
   logic       [15:0] m_clip;
   logic       [31:0] m_cnt                     [N_COUNTERS];
@@ -13,6 +13,12 @@
   longint            m_hold_zero_since;
   longint            m_configured_at;
   longint            m_req_since;
+
+  // Self-test request, stream frame count and the last self-test result
+  bit                m_gen_pending;
+  int                m_stream_count;
+  logic       [31:0] m_stt_status;
+  logic       [31:0] m_stt_sig                 [         3];
 
   // Per-frame history in cycles, -1 until the event happens
   longint            f_adm                     [      MAXF];
@@ -54,6 +60,12 @@
   int                cov_aborted_stages = 0;
   int                cov_el_table_writes = 0;
   int                cov_el_table_refused = 0;
+  int                cov_gen_admissions = 0;
+  int                cov_selftest_stream_cycle = 0;
+  int                cov_selftest_gen_cycle = 0;
+  int                cov_selftest_while_pending = 0;
+  int                cov_stt_irq = 0;
+  int                cov_tone_table_in_use = 0;
 
   function automatic void model_reset();
     for (int a = 0; a < N_WORDS; a++) begin
@@ -74,6 +86,10 @@
     m_hold_zero_since = 0;
     m_configured_at = -1;
     m_req_since = -1;
+    m_gen_pending = 0;
+    m_stream_count = 0;
+    m_stt_status = '0;
+    m_stt_sig = '{'0, '0, '0};
     for (int n = 0; n < MAXF; n++) begin
       f_adm[n]   = -1;
       f_acq[n]   = -1;
@@ -150,7 +166,32 @@
     c.vel_cand = reg_value(A_VEL_CAND) [15:0];
     c.vel_gain = reg_value(A_VEL_GAIN) [15:0];
     c.vel_weak = reg_value(A_VEL_WEAK) [15:0];
+    c.tone_add = reg_value(A_TONE_CTRL) [0];
+    c.tone_noise = reg_value(A_TONE_CTRL) [TONE_NOISE_LSB+:5];
+    c.tone_alpha = reg_value(A_TONE_ALPHA) [23:0];
+    c.tone_beta = reg_value(A_TONE_BETA) [23:0];
+    c.tone_seed = reg_value(A_TONE_SEED);
+    c.check_cell = reg_value(A_CHECK_CELL) [CELL_ENABLE_BIT];
+    c.check_range = reg_value(A_CHECK_CELL) [CELL_RANGE_LSB+:8];
+    c.check_doppler = reg_value(A_CHECK_CELL) [CELL_DOPPLER_LSB+:7];
+    c.check_k = reg_value(A_CHECK_CELL) [CELL_K_LSB+:5];
+    c.check_az = reg_value(A_CHECK_ANGLE) [7:0];
+    c.check_az_tol = reg_value(A_CHECK_ANGLE) [ANGLE_TOL_LSB+:8];
+    c.check_snr = reg_value(A_CHECK_ANGLE) [ANGLE_SNR_LSB+:9];
+    c.sig_enable = reg_value(A_SIG_CTRL) [2:0];
+    c.sig_expected[0] = reg_value(A_SIG_RC_EXPECT);
+    c.sig_expected[1] = reg_value(A_SIG_DC_EXPECT);
+    c.sig_expected[2] = reg_value(A_SIG_REC_EXPECT);
     return c;
+  endfunction
+
+  // Two frames' sets compared without the fields that each admission sets
+  function automatic bit same_set(input mrs_cfg_t a, input mrs_cfg_t b);
+    a.generated = 0;
+    a.stream_count = '0;
+    b.generated = 0;
+    b.stream_count = '0;
+    return a === b;
   endfunction
 
   // Geometry limits, and in DDM 2 to 12 sub-bands with 1 to M - 1 transmitters
@@ -184,6 +225,16 @@
     return !enable || (!ddm && k >= 1 && k <= VEL_K_MAX &&
                        rho_even >= VEL_RHO_MIN_EXP && rho_even <= VEL_RHO_MAX_EXP &&
                        rho_odd >= VEL_RHO_MIN_EXP && rho_odd <= VEL_RHO_MAX_EXP);
+  endfunction
+
+  // Check the self-test limits: a tone cell inside N_RANGE when the check is
+  // on, a wrap count other than -16 and a noise width of 16 bits at most
+  function automatic bit tone_ok();
+    logic [31:0] check = reg_value(A_CHECK_CELL);
+    int nr = reg_value(A_N_RANGE);
+    int noise = reg_value(A_TONE_CTRL) [TONE_NOISE_LSB+:5];
+    bit range_ok = !check[CELL_ENABLE_BIT] || int'(check[CELL_RANGE_LSB+:8]) < nr;
+    return range_ok && check[CELL_K_LSB+:5] != 5'h10 && noise <= TONE_NOISE_MAX_EXP;
   endfunction
 
   // A frame is in flight from the cycle after its admission until its angle stage is done
@@ -258,7 +309,11 @@
     reg_info_t info = reg_info(a);
     if (!info.mapped) return '0;
     case (a)
-      A_CTRL: return reg_value(A_CTRL) & 32'h2;
+      A_CTRL: return (reg_value(A_CTRL) & 32'h2) | (32'(m_gen_pending) << CTRL_SELFTEST_BIT);
+      A_STT_STATUS: return m_stt_status;
+      A_STT_SIG_RC: return m_stt_sig[0];
+      A_STT_SIG_DC: return m_stt_sig[1];
+      A_STT_SIG_REC: return m_stt_sig[2];
       A_STATUS: return status_view();
       A_IRQ_STATUS: return 32'(m_irq);
       A_ERR_STATUS: return 32'(m_err);
@@ -280,7 +335,9 @@
     reg_info_t info = reg_info(a);
     if (!info.mapped || info.read_only) return 1;
     if (info.pending && m_armed) return 1;
-    if (a == A_CTRL && merged[0] && !m_armed && !(geometry_ok() && elevation_ok() && velocity_ok())) return 1;
+    if (a == A_CTRL && merged[0] && !m_armed &&
+        !(geometry_ok() && elevation_ok() && velocity_ok() && tone_ok()))
+      return 1;
     if ((a == A_RING_BASE_LO || a == A_RING_BASE_HI || a == A_RING_SIZE) && m_configured) return 1;
     if (a == A_RING_SIZE && (merged[4:0] < 4 || merged[4:0] > 16)) return 1;
     if (a == A_TBL_DATA) begin
@@ -288,8 +345,9 @@
       bit set = reg_value(A_TBL_SEL) [8];
       int index = reg_value(A_TBL_INDEX) [15:0];
       if (index >= table_words_exp(id)) return 1;
-      if (id <= 4 && set_in_use_view(set)) begin
+      if (small_table(id) && set_in_use_view(set)) begin
         cov_tbl_in_use++;
+        if (id == TBL_TONE_WEIGHT_ID) cov_tone_table_in_use++;
         return 1;
       end
       if (large_table(id) && (!reg_value(A_CTRL) [1] || busy_view(ANGLE))) return 1;
@@ -355,15 +413,19 @@
     end else if (apb.pslverr !== 1'b0) begin
       fail("PSLVERR without PREADY");
     end
-    if (irq !== |(m_irq & reg_value(A_IRQ_ENABLE) [4:0])) begin
+    if (irq !== |(m_irq & reg_value(A_IRQ_ENABLE) [IRQ_BITS-1:0])) begin
       fail($sformatf(
-           "irq %0b, status 0x%02h enable 0x%02h", irq, m_irq, reg_value(A_IRQ_ENABLE) [4:0]));
+           "irq %0b, status 0x%02h enable 0x%02h", irq, m_irq,
+           reg_value(A_IRQ_ENABLE) [IRQ_BITS-1:0]));
+    end
+    if (acq.gen_pending !== m_gen_pending) begin
+      fail($sformatf("acq.gen_pending %0b, expected %0b", acq.gen_pending, m_gen_pending));
     end
 
     // Table port
     if (exp_tbl) begin
       if (tbl.wr !== 1'b1 || tbl.id !== exp_tbl_id || tbl.index !== exp_tbl_index ||
-          tbl.data !== exp_tbl_data || (exp_tbl_id <= 4 && tbl.set !== exp_tbl_set)) begin
+          tbl.data !== exp_tbl_data || (small_table(exp_tbl_id) && tbl.set !== exp_tbl_set)) begin
         fail($sformatf(
              "table write %0b id %0d set %0b index %0d data 0x%08h, expected id %0d set %0b index %0d data 0x%08h",
              tbl.wr,
@@ -408,12 +470,15 @@
       bit               next_rdata_valid;
       logic      [31:0] next_prdata;
       int               n;
-      logic      [ 4:0] irq_set;
+      bit               pending_now;
+      bit               selftest_write;
+      logic      [IRQ_BITS-1:0] irq_set;
       logic      [ERR_BITS-1:0] err_set;
 
       cycle++;
       hold_now  = reg_value(A_CTRL) [1];
       armed_now = m_armed;
+      pending_now = m_gen_pending;
 
       // Port checks on the state before the edge
       check_outputs();
@@ -469,6 +534,20 @@
         end
       end
 
+      // Signature clears: the range cube at every admission, the Doppler cube at its stage start
+      if (sig.rc_clear !== acq.grant || (acq.grant && sig.rc_clear_slot !== acq.slot))
+        fail($sformatf("sig.rc_clear %0b slot %0b with grant %0b slot %0b", sig.rc_clear,
+                       sig.rc_clear_slot, acq.grant, acq.slot));
+      if (sig.dc_clear !== st_start[DOPPLER] ||
+          (st_start[DOPPLER] && sig.dc_clear_slot !== 1'(st_next[DOPPLER] % 2)))
+        fail($sformatf("sig.dc_clear %0b slot %0b with Doppler start %0b of frame %0d",
+                       sig.dc_clear, sig.dc_clear_slot, st_start[DOPPLER], st_next[DOPPLER]));
+
+      // Self-test request decided in this cycle
+      selftest_write = wr_ok && a == A_CTRL && apb.pwdata[CTRL_SELFTEST_BIT] &&
+                       bm[CTRL_SELFTEST_BIT];
+      if (selftest_write && pending_now) cov_selftest_while_pending++;
+
       // Admission, judged on the state before the edge
       admit = acq.grant;
       if (acq.req && m_req_since < 0) m_req_since = cycle;
@@ -485,8 +564,21 @@
           fail($sformatf("frame %0d admitted before frame %0d is done", n, n - 2));
         if (wr_now && info.pending) cov_same_cycle_write++;
         if (wr_now && a == A_CTRL && merged[0]) cov_same_cycle_commit++;
+        if (acq.req_generated && !pending_now) fail("generated frame admitted without a request");
+        if (selftest_write) begin
+          if (acq.req_generated) cov_selftest_gen_cycle++;
+          else cov_selftest_stream_cycle++;
+        end
         f_adm[n] = cycle;
         f_ctx[n] = m_armed ? pending_cfg() : f_ctx[n-1];
+        f_ctx[n].generated = acq.req_generated;
+        f_ctx[n].stream_count = 16'(m_stream_count);
+        if (acq.req_generated) begin
+          m_gen_pending = 0;
+          cov_gen_admissions++;
+        end else begin
+          m_stream_count++;
+        end
         m_armed = 0;
         slot_frame[n%2] = n;
         ctx_valid[n%2] = 1;
@@ -602,15 +694,27 @@
         evt.line_abort
       };
       irq_set = {
-        evt.ring_full, |(err_set & ~m_err), evt.line_abort, evt.frame_done, evt.records_irq
+        evt.stt_valid && evt.stt_status.failed,
+        evt.ring_full,
+        |(err_set & ~m_err),
+        evt.line_abort,
+        evt.frame_done,
+        evt.records_irq
       };
+      if (irq_set[I_SELFTEST]) cov_stt_irq++;
+
+      // Self-test result with the reserved bits read as zero
+      if (evt.stt_valid) begin
+        m_stt_status = 32'(evt.stt_status) & 32'h1F3F_FFFF;
+        for (int i = 0; i < 3; i++) m_stt_sig[i] = evt.stt_sig[i];
+      end
 
       // Register writes
       if (wr_ok) begin
         case (a)
           A_IRQ_STATUS: begin
-            if (|(apb.pwdata[4:0] & bm[4:0] & irq_set)) cov_w1c_vs_event++;
-            m_irq &= ~(apb.pwdata[4:0] & bm[4:0]);
+            if (|(apb.pwdata[IRQ_BITS-1:0] & bm[IRQ_BITS-1:0] & irq_set)) cov_w1c_vs_event++;
+            m_irq &= ~(apb.pwdata[IRQ_BITS-1:0] & bm[IRQ_BITS-1:0]);
           end
           A_ERR_STATUS: begin
             if (|(apb.pwdata[ERR_BITS-1:0] & bm[ERR_BITS-1:0] & err_set)) cov_w1c_vs_event++;
@@ -619,6 +723,7 @@
           A_CLIP_FLAGS: m_clip &= ~(apb.pwdata[15:0] & bm[15:0]);
           A_CTRL: begin
             m_reg[a[15:2]] = merged & 32'h2;
+            if (selftest_write && !pending_now) m_gen_pending = 1;
             if (merged[0] && !armed_now) begin
               m_armed = 1;
               if (!m_configured) m_configured_at = cycle;

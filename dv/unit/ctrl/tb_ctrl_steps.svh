@@ -215,7 +215,10 @@
       foreach (rw[i]) begin
         logic [31:0] value = $urandom;
         logic [ 3:0] strb = 4'($urandom);
-        if (rw[i] == A_CTRL) value[0] = 1'b0;
+        if (rw[i] == A_CTRL) begin
+          value[0] = 1'b0;
+          value[CTRL_SELFTEST_BIT] = 1'b0;
+        end
         apb_write(rw[i], value, strb, 0);
         apb_expect(rw[i], read_view(rw[i]));
       end
@@ -343,7 +346,7 @@
         while (frames_to_send > 0) begin
           @(negedge clk);
           #3;
-          if (acq.grant) frames_to_send--;
+          if (acq.grant && !acq.req_generated) frames_to_send--;
         end
       end
       begin
@@ -433,7 +436,7 @@
 
   // Drive a frame start so that its admission falls in a chosen access phase
   task automatic admit_during_write(input logic [15:0] addr, input logic [31:0] value,
-                                    input int expect_err);
+                                    input int expect_err, input bit generated = 0);
     logic [31:0] rdata;
     logic err;
     @(negedge clk);
@@ -446,12 +449,16 @@
     @(negedge clk);
     apb.penable = 1'b1;
     manual_req  = 1'b1;
+    manual_generated = generated;
     acq.req     = 1'b1;
+    acq.req_generated = generated;
     #1;
     if (acq.grant !== 1'b1) fail("admission did not fall in the first access cycle");
     @(negedge clk);
     manual_req = 1'b0;
+    manual_generated = 1'b0;
     acq.req    = 1'b0;
+    acq.req_generated = 1'b0;
     #1;
     if (apb.pready !== 1'b1) fail("no PREADY in the second access cycle");
     if (apb.pslverr !== expect_err[0])
@@ -902,7 +909,7 @@
     // The frame after the last accepted set keeps it without a commit
     run_frames(1, 0);
     wait_idle(5000);
-    if (f_ctx[m_frames-1] !== f_ctx[m_frames-2]) fail("a frame without a commit changed its set");
+    if (!same_set(f_ctx[m_frames-1], f_ctx[m_frames-2])) fail("a frame without a commit changed its set");
   endtask
 
   // A commit decided while a frame start waits for its slot reaches that frame

@@ -111,13 +111,13 @@
       expect_vel_context(m_frames - 1, set);
     end else begin
       cov_vel_refused++;
-      if (f_ctx[m_frames-1] !== f_ctx[m_frames-2])
+      if (!same_set(f_ctx[m_frames-1], f_ctx[m_frames-2]))
         fail($sformatf("a refused commit of %s changed the next frame's set", what));
     end
   endtask
 
   task automatic step_vel_reset_values();
-    logic [15:0] unmapped[4] = '{16'h1BC, 16'h1E0, 16'h1FC, 16'h1A0};
+    logic [15:0] unmapped[4] = '{16'h1BC, 16'h1E0, 16'h1FC, 16'h1AC};
     $display("-- velocity disambiguation registers after reset");
     apb_expect(A_VEL_CTRL, 32'h0000_0F00);
     apb_expect(A_VEL_RHO_EVEN, 32'h0000_4000);
