@@ -978,7 +978,8 @@ Generated frames
 
 Writing 1 to ``CTRL.SELFTEST`` requests a generated frame. The bit reads as 1
 from the cycle after the write until the generated frame is admitted, and a
-request while one is pending has no effect. A request is served at the next
+request while one is pending has no effect. A ``CTRL`` write that gets PSLVERR,
+because its commit is refused, makes no request either. A request is served at the next
 frame boundary: in the first cycle in which it is pending, a configuration has
 been committed since reset and no frame is in progress. A frame is in progress
 from its admission until its last line has been judged or it is aborted. A frame
@@ -1053,8 +1054,8 @@ are.
 Reset
 ~~~~~
 
-``rst_n`` clears a pending request and loses a generated frame in progress like
-any frame. Ingest then waits for a frame start from the stream. The self-test
+Either reset clears a pending request and loses a generated frame in progress
+like any frame. Ingest then waits for a frame start from the stream. The self-test
 registers read as zero after a reset.
 
 Descriptor ring
