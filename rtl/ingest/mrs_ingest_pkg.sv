@@ -32,6 +32,21 @@ package mrs_ingest_pkg;
     logic [TAPER_W-1:0]      taper;
   } job_t;
 
+  // Entry of the capture pipeline: a beat of a line or an abort marker
+  typedef struct packed {
+    logic                  valid;
+    logic                  is_beat;
+    logic                  half;
+    logic [BEAT_IDX_W-1:0] index;
+    logic                  first;
+    logic                  last;
+    logic                  frame_last;
+    logic [RX_W-1:0]       rx;
+    logic [TX_W-1:0]       tx;
+    logic [LOOP_W-1:0]     loop;
+    logic                  slot;
+  } entry_t;
+
   // A job with its line mean
   typedef struct packed {
     job_t                     job;

@@ -17,6 +17,18 @@ module mrs_ingest_rx
   mrs_cfg_if.unit   cfg,
   mrs_acq_if.ingest acq,
 
+  // Input owner and start of a generated frame
+  output logic generator_owns,
+  output logic generator_owns_next,
+  output logic gen_start,
+  output logic gen_slot,
+
+  // Tone generator
+  output logic           tone_req_valid,
+  output mrs_tone_req_t  tone_req,
+  input  logic           tone_sum_valid,
+  input  mrs_tone_pair_t tone_sum,
+
   // Line buffer write port and interference flags
   output logic                   buf_we,
   output logic [ BUF_ADDR_W-1:0] buf_waddr,
@@ -49,24 +61,12 @@ module mrs_ingest_rx
     ST_FRAME = 2'd2
   } state_e;
 
-  // Entry of the capture pipeline: a beat of a line or an abort marker
-  typedef struct packed {
-    logic                  valid;
-    logic                  is_beat;
-    logic                  half;
-    logic [BEAT_IDX_W-1:0] index;
-    logic                  first;
-    logic                  last;
-    logic                  frame_last;
-    logic [RX_W-1:0]       rx;
-    logic [TX_W-1:0]       tx;
-    logic [LOOP_W-1:0]     loop;
-    logic                  slot;
-  } entry_t;
-
   mrs_tuser_t                    user;
   state_e                        state;
   logic                          slot_q;
+  logic                          generated_q;
+  logic                          tone_q;
+  logic                          gen_start_q;
   logic        [       TX_W-1:0] last_tx;
   logic        [     LOOP_W-1:0] last_loop;
   logic        [ BEAT_IDX_W-1:0] last_beat;
@@ -81,6 +81,7 @@ module mrs_ingest_rx
   logic        [  JOB_CNT_W-1:0] jobs_pending;
 
   logic                          waiting;
+  logic                          gen_request;
   logic                          tags_match;
   logic                          at_last_beat;
   logic                          job_room;
@@ -93,6 +94,16 @@ module mrs_ingest_rx
   logic                          frame_done;
   logic                          abort;
   logic                          discard;
+  logic                          judged;
+  logic                          direct_valid;
+  entry_t                        judge_entry;
+  logic                          inject_in_valid;
+  logic                          inject_valid;
+  entry_t                        inject_entry;
+  logic        [AXIS_DATA_W-1:0] inject_data;
+  logic                          inject_busy;
+  entry_t                        next_entry;
+  logic        [AXIS_DATA_W-1:0] next_data;
 
   entry_t                        stage_a;
   entry_t                        stage_b;
@@ -116,12 +127,14 @@ module mrs_ingest_rx
   job_t                          job_in;
   logic                          job_push;
   logic                          unused_job_ready;
-  logic                          unused_first_d;
+  logic                          unused_fields;
 
   assign user = mrs_tuser_t'(beat_user);
 
-  // Judge the beat against the expected line
+  // Judge the beat against the expected line. A pending self-test request
+  // takes the place of a stream frame start that waits for admission
   assign waiting = cfg.configured && (state == ST_IDLE) && beat_valid && user.frame_start;
+  assign gen_request = cfg.configured && (state == ST_IDLE) && acq.gen_pending;
   assign tags_match = (user.rx == exp_rx) && (user.tx == exp_tx) && (user.loop == exp_loop);
   assign at_last_beat = (beat_index == last_beat);
   assign job_room = (job_count + jobs_pending) < JOB_CNT_W'(JOB_DEPTH);
@@ -164,25 +177,33 @@ module mrs_ingest_rx
   assign abort = (frame_start_abort && job_room) || (bad_beat && accept);
   assign discard = accept && (!cfg.configured || (state == ST_IDLE) || bad_beat);
 
-  assign acq.req = waiting;
+  assign acq.req = waiting || gen_request;
+  assign acq.req_generated = gen_request;
 
   // Frame state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= ST_IDLE;
-      slot_q     <= 1'b0;
-      first_beat <= 1'b0;
+      state       <= ST_IDLE;
+      slot_q      <= 1'b0;
+      generated_q <= 1'b0;
+      first_beat  <= 1'b0;
     end else begin
       unique case (state)
         ST_IDLE: begin
-          if (waiting && acq.grant) begin
-            state  <= ST_LOAD;
-            slot_q <= acq.slot;
+          if (acq.req && acq.grant) begin
+            state       <= ST_LOAD;
+            slot_q      <= acq.slot;
+            generated_q <= acq.req_generated;
           end
         end
+
+        // Wait for the tone path to empty, so that the first beats of a frame
+        // with the tone off never overtake the last ones of a frame with it on
         ST_LOAD: begin
-          state      <= ST_FRAME;
-          first_beat <= 1'b1;
+          if (!inject_busy) begin
+            state      <= ST_FRAME;
+            first_beat <= 1'b1;
+          end
         end
         ST_FRAME: begin
           if (abort || frame_done) begin
@@ -206,6 +227,43 @@ module mrs_ingest_rx
       last_beat <= BEAT_IDX_W'(cfg.ctx[slot_q].n_samp[8:1] - 1'b1);
     end
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tone_q <= 1'b0;
+    end else if (state == ST_LOAD) begin
+      tone_q <= cfg.ctx[slot_q].tone_add || cfg.ctx[slot_q].generated;
+    end
+  end
+
+  // Input owner: the generator, from the grant of a generated frame until its
+  // last line has been judged or it aborts
+  assign generator_owns = generated_q && (state != ST_IDLE);
+
+  always_comb begin
+    if (!rst_n) begin
+      generator_owns_next = 1'b0;
+    end else begin
+      unique case (state)
+        ST_IDLE:  generator_owns_next = acq.req && acq.grant && acq.req_generated;
+        ST_LOAD:  generator_owns_next = generated_q;
+        ST_FRAME: generator_owns_next = generated_q && !(abort || frame_done);
+        default:  generator_owns_next = 1'b0;
+      endcase
+    end
+  end
+
+  // Start the generator in the cycle after the grant
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      gen_start_q <= 1'b0;
+    end else begin
+      gen_start_q <= (state == ST_IDLE) && acq.req && acq.grant && acq.req_generated;
+    end
+  end
+
+  assign gen_start = gen_start_q;
+  assign gen_slot  = slot_q;
 
   // Expected line and beat
   always_ff @(posedge clk) begin
@@ -256,27 +314,69 @@ module mrs_ingest_rx
     end
   end
 
+  // Judged beat or abort marker
+  assign judged = (keep_beat && accept) || abort;
+
+  always_comb begin
+    judge_entry            = '0;
+    judge_entry.valid      = judged;
+    judge_entry.is_beat    = !abort;
+    judge_entry.half       = write_half;
+    judge_entry.index      = beat_index;
+    judge_entry.first      = (beat_index == '0);
+    judge_entry.last       = at_last_beat;
+    judge_entry.frame_last = frame_done;
+    judge_entry.rx         = exp_rx;
+    judge_entry.tx         = exp_tx;
+    judge_entry.loop       = exp_loop;
+    judge_entry.slot       = slot_q;
+  end
+
+  // Frames with the tone on take the tone path, the others enter stage A directly
+  assign direct_valid    = judged && !tone_q;
+  assign inject_in_valid = judged && tone_q;
+
+  mrs_ingest_inject u_inject (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .in_valid      (inject_in_valid),
+    .in_entry      (judge_entry),
+    .in_frame_first(first_beat),
+    .in_data       (beat_data),
+    .tone_req_valid(tone_req_valid),
+    .tone_req      (tone_req),
+    .tone_sum_valid(tone_sum_valid),
+    .tone_sum      (tone_sum),
+    .out_valid     (inject_valid),
+    .out_entry     (inject_entry),
+    .out_data      (inject_data),
+    .busy          (inject_busy)
+  );
+
+  assign next_entry = inject_valid ? inject_entry : judge_entry;
+  assign next_data  = inject_valid ? inject_data : beat_data;
+
   // Enter the capture pipeline
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       stage_a.valid <= 1'b0;
     end else begin
-      stage_a.valid <= (keep_beat && accept) || abort;
+      stage_a.valid <= direct_valid || inject_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    stage_a.is_beat    <= !abort;
-    data_a             <= beat_data;
-    stage_a.half       <= write_half;
-    stage_a.index      <= beat_index;
-    stage_a.first      <= (beat_index == '0);
-    stage_a.last       <= at_last_beat;
-    stage_a.frame_last <= frame_done;
-    stage_a.rx         <= exp_rx;
-    stage_a.tx         <= exp_tx;
-    stage_a.loop       <= exp_loop;
-    stage_a.slot       <= slot_q;
+    stage_a.is_beat    <= next_entry.is_beat;
+    data_a             <= next_data;
+    stage_a.half       <= next_entry.half;
+    stage_a.index      <= next_entry.index;
+    stage_a.first      <= next_entry.first;
+    stage_a.last       <= next_entry.last;
+    stage_a.frame_last <= next_entry.frame_last;
+    stage_a.rx         <= next_entry.rx;
+    stage_a.tx         <= next_entry.tx;
+    stage_a.loop       <= next_entry.loop;
+    stage_a.slot       <= next_entry.slot;
   end
 
   // Count jobs on their way to the queue so that each one finds room
@@ -433,7 +533,7 @@ module mrs_ingest_rx
     .count    (job_count)
   );
 
-  assign unused_first_d = stage_d.first;
+  assign unused_fields = ^{stage_d.first, next_entry.valid};
 
   // Events
   always_ff @(posedge clk) begin
@@ -445,7 +545,7 @@ module mrs_ingest_rx
       evt_clip            <= '0;
     end else begin
       evt_discard         <= discard;
-      evt_stall           <= waiting && !acq.grant;
+      evt_stall           <= acq.req && !acq.grant;
       evt_line_abort      <= abort;
       evt_line_abort_slot <= slot_q;
       evt_clip            <= '0;

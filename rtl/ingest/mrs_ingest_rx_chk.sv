@@ -13,7 +13,12 @@ module mrs_ingest_rx_chk (
   input logic       release_valid,
   input logic       release_half,
   input logic       line_done,
-  input logic       write_half
+  input logic       write_half,
+  input logic       direct_valid,
+  input logic       inject_valid,
+  input logic       in_frame,
+  input logic       generated,
+  input logic       context_generated
 );
 
   // Nothing is taken while in reset
@@ -35,5 +40,13 @@ module mrs_ingest_rx_chk (
   assert property (@(posedge clk) disable iff (!rst_n) line_done |-> !half_busy[write_half]);
   a_release_busy :
   assert property (@(posedge clk) disable iff (!rst_n) release_valid |-> half_busy[release_half]);
+
+  // The tone path never meets a beat that skips it
+  a_one_entry :
+  assert property (@(posedge clk) disable iff (!rst_n) !(direct_valid && inject_valid));
+
+  // The slot context agrees with the kind of request that was granted
+  a_generated_context :
+  assert property (@(posedge clk) disable iff (!rst_n) in_frame |-> (generated == context_generated));
 
 endmodule

@@ -5,6 +5,7 @@ module mrs_ingest_skid #(
 ) (
   input logic clk,
   input logic rst_n,
+  input logic hold,
 
   // Stream port
   input  logic             in_valid,
@@ -31,14 +32,15 @@ module mrs_ingest_skid #(
   assign spare_next = !head_free && (spare_valid_q || take);
 
   // Keep ready in a register of its own, low through reset and the cycle after
-  // it, and otherwise high while the spare entry is empty
+  // it, low in the cycle after a hold, and otherwise high while the spare entry
+  // is empty
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ready_q       <= 1'b0;
       head_valid_q  <= 1'b0;
       spare_valid_q <= 1'b0;
     end else begin
-      ready_q       <= !spare_next;
+      ready_q       <= !spare_next && !hold;
       head_valid_q  <= !head_free || spare_valid_q || take;
       spare_valid_q <= spare_next;
     end

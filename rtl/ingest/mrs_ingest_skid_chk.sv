@@ -5,6 +5,7 @@ module mrs_ingest_skid_chk #(
 ) (
   input logic             clk,
   input logic             rst_n,
+  input logic             hold,
   input logic             in_valid,
   input logic             in_ready,
   input logic [WIDTH-1:0] in_data,
@@ -55,8 +56,11 @@ module mrs_ingest_skid_chk #(
   a_order :
   assert property (@(posedge clk) disable iff (!rst_n) out_valid |-> (out_data == shadow_q[0]));
 
-  // Full rate: ready whenever a place is free, except just after reset
+  // Full rate: ready whenever a place is free, except just after reset or a hold
   a_ready_room :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n ##1 (held_q != 2'd2) |-> in_ready);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (rst_n && !hold) ##1 (held_q != 2'd2) |-> in_ready);
+  a_hold :
+  assert property (@(posedge clk) disable iff (!rst_n) hold |=> !in_ready);
 
 endmodule

@@ -15,6 +15,42 @@ def saturate16(value):
     return max(-32768, min(32767, value))
 
 
+def stub_sum(slot, loop, tx, rx, beat, first):
+    """Sums of the testbench's tone stub for one beat, as (i, q) per sample.
+
+    Sample n = 2 beat + s of the beat takes k = 1031 n + 8191 rx + 257 tx +
+    131 loop + 4099 slot + 12345 first, and with w = 18 bits when rx + beat is
+    3 modulo 7 and 14 bits otherwise, i = (k mod 2^w) - 2^(w - 1) and
+    q = ((3 k + 777) mod 2^w) - 2^(w - 1). The wide beats saturate most samples
+    and set the clip flags, and the narrow ones keep the sum within range.
+    """
+    pair = []
+    for s in range(2):
+        n = 2 * beat + s
+        k = n * 1031 + rx * 8191 + tx * 257 + loop * 131 + slot * 4099 + first * 12345
+        w = 18 if (rx + beat) % 7 == 3 else 14
+        pair.append(((k % (1 << w)) - (1 << (w - 1)), ((3 * k + 777) % (1 << w)) - (1 << (w - 1))))
+    return pair
+
+
+def generated_beats(cfg):
+    """Beats of the generator stub for a frame: (user, last), the receiver tag of
+    beat gen_fault flipped when it is not negative."""
+    beats = []
+    n_beats = cfg["n_samp"] // 2
+    index = 0
+    for loop in range(cfg["n_loop"]):
+        for tx in range(cfg["n_tx"]):
+            for rx in range(N_RX):
+                for b in range(n_beats):
+                    user = rx | (tx << 4) | (loop << 8) | (int(index == 0) << 15)
+                    if index == cfg.get("gen_fault", -1):
+                        user ^= 0x1
+                    beats.append((user, int(b == n_beats - 1)))
+                    index += 1
+    return beats
+
+
 def condition_line(samples, recip, enable, threshold, taper):
     """Return the conditioned line, its clip flag and the zeroed count.
 
@@ -53,6 +89,7 @@ class IngestModel:
         self.configured = False
         self.in_frame = False
         self.frame = 0
+        self.gen_pending = False
         self.output = []
         self.discards = 0
         self.aborts = []
@@ -64,14 +101,37 @@ class IngestModel:
         self.configured = False
         self.in_frame = False
         self.frame = 0
+        self.gen_pending = False
 
     def set_configured(self, value):
         self.configured = value
 
-    def _admit(self):
+    def selftest(self):
+        """A self-test request: served now when no frame is in progress, else
+        when the frame in progress ends."""
+        self.gen_pending = True
+        if self.configured and not self.in_frame:
+            self._generated()
+
+    def _generated(self):
+        self.gen_pending = False
+        self._admit(generated=True)
+        for user, last in generated_beats(self.cfg):
+            self.beat_in(user, last, [(0, 0), (0, 0)])
+            if not self.in_frame:
+                break
+
+    def _leave(self):
+        self.in_frame = False
+        if self.gen_pending:
+            self._generated()
+
+    def _admit(self, generated=False):
         self.slot = self.frame % 2
         self.frame += 1
         self.cfg = self.configs.pop(0)
+        if bool(self.cfg.get("generated", 0)) != generated:
+            raise ValueError(f"admission {self.frame - 1}: configuration list out of order")
         self.in_frame = True
         self.exp = [0, 0, 0]
         self.beat = 0
@@ -81,7 +141,7 @@ class IngestModel:
     def _abort(self):
         self.aborts.append(self.slot)
         self.output.append(("M", self.slot, 1))
-        self.in_frame = False
+        self._leave()
 
     def beat_in(self, user, last, words):
         """Process one accepted or held beat: user is TUSER, words the two samples."""
@@ -106,6 +166,9 @@ class IngestModel:
             self.discards += 1
             self._abort()
             return
+        if cfg.get("tone_add", 0) or cfg.get("generated", 0):
+            sums = stub_sum(self.slot, loop, tx, rx, self.beat, int(self.first))
+            words = [(saturate16(x[0] + t[0]), saturate16(x[1] + t[1])) for x, t in zip(words, sums)]
         self.first = False
         self.samples.extend(words)
         self.beat += 1
@@ -134,4 +197,4 @@ class IngestModel:
             self.exp[0] = rx + 1
         if done:
             self.output.append(("M", self.slot, 0))
-            self.in_frame = False
+            self._leave()

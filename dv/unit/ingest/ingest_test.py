@@ -17,7 +17,9 @@ def make_config(rng, spec):
     recip = spec.get("recip", int(round(65536 / n_samp)))
     return dict(n_tx=spec.get("n_tx", 1), n_loop=spec.get("n_loop", 1), n_samp=n_samp,
                 recip=recip, intf_enable=int(spec.get("intf_enable", 0)),
-                threshold=spec.get("threshold", 0xFFFFFFFF), taper=spec.get("taper", 0))
+                threshold=spec.get("threshold", 0xFFFFFFFF), taper=spec.get("taper", 0),
+                tone_add=int(spec.get("tone_add", 0)), generated=int(spec.get("generated", 0)),
+                gen_fault=spec.get("gen_fault", -1))
 
 
 def line_data(rng, spec, n_samp, line=0):
@@ -108,6 +110,22 @@ def taper_frames(sweep):
     return frames
 
 
+def selftest_records(frame):
+    """Records of a generated frame's request. It is raised at once between
+    frames, after the next stream beat (a frame start that then waits for a
+    slow admission) when it overtakes, and the frame before it places the
+    request of a generated frame asked for while that frame is in progress."""
+    when = frame.get("when", "idle")
+    records = []
+    if when == "idle":
+        records.append("T 0")
+    elif when == "waiting":
+        records.append("T 1")
+    if "reset_after" in frame:
+        records += [f"W {frame['reset_after']}", "R 4", "G 1"]
+    return records
+
+
 def generate(cases, stim_path, cfg_path):
     records = []
     configs = []
@@ -116,19 +134,32 @@ def generate(cases, stim_path, cfg_path):
         if "taper_sweep" in scenario:
             scenario = dict(scenario, frames=scenario.get("frames", [])
                             + taper_frames(scenario["taper_sweep"]))
-        records.append("P " + " ".join(str(k) for k in scenario.get("knobs", [0, 100, 0])))
+        knobs = list(scenario.get("knobs", [0, 100, 0]))
+        knobs += [0] * (4 - len(knobs))
+        records.append("P " + " ".join(str(k) for k in knobs))
         configured = scenario.get("configured", 1)
         records.append(f"G {configured}")
         reset_after = scenario.get("reset_after")
         sent = 0
-        for frame in scenario["frames"]:
+        frames = scenario["frames"]
+        for index, frame in enumerate(frames):
             cfg = make_config(rng, frame)
+            if frame.get("generated"):
+                configs.append(cfg)
+                records += selftest_records(frame)
+                continue
             beats = frame_beats(rng, frame, cfg)
             if configured and frame.get("violation") != "nofs":
                 configs.append(cfg)
-            for user, last, w0, w1 in beats:
+            following = frames[index + 1] if index + 1 < len(frames) else {}
+            request_at = None
+            if following.get("generated") and following.get("when") == "mid":
+                request_at = following["at"]
+            for number, (user, last, w0, w1) in enumerate(beats):
                 records.append(f"B {user:04x} {last} {w0:08x} {w1:08x}")
                 sent += 1
+                if number == request_at:
+                    records.append("T 0")
                 if sent == reset_after:
                     records.append("R 4")
                     records.append("G 1")
@@ -141,7 +172,8 @@ def generate(cases, stim_path, cfg_path):
     with open(cfg_path, "w") as handle:
         for cfg in configs:
             handle.write(f"{cfg['n_tx']} {cfg['n_loop']} {cfg['n_samp']} {cfg['recip']} "
-                         f"{cfg['intf_enable']} {cfg['threshold']} {cfg['taper']}\n")
+                         f"{cfg['intf_enable']} {cfg['threshold']} {cfg['taper']} "
+                         f"{cfg['tone_add']} {cfg['generated']} {cfg['gen_fault']}\n")
 
 
 def taper_uses(samples, enable, threshold, taper, applied):
@@ -162,9 +194,11 @@ def run_model(stim_path, cfg_path, applied):
     configs = []
     with open(cfg_path) as handle:
         for row in handle:
-            n_tx, n_loop, n_samp, recip, enable, threshold, taper = (int(f) for f in row.split())
+            (n_tx, n_loop, n_samp, recip, enable, threshold, taper, tone_add, generated,
+             gen_fault) = (int(f) for f in row.split())
             configs.append(dict(n_tx=n_tx, n_loop=n_loop, n_samp=n_samp, recip=recip,
-                                intf_enable=enable, threshold=threshold, taper=taper))
+                                intf_enable=enable, threshold=threshold, taper=taper,
+                                tone_add=tone_add, generated=generated, gen_fault=gen_fault))
     m = model.IngestModel(configs)
     segments = []
     condition = model.condition_line
@@ -194,6 +228,8 @@ def run_model(stim_path, cfg_path, applied):
                     q = w >> 16
                     samples.append((i - 65536 if i >= 32768 else i, q - 65536 if q >= 32768 else q))
                 m.beat_in(user, int(fields[2]), samples)
+            elif fields[0] == "T":
+                m.selftest()
             elif fields[0] == "R":
                 close()
                 m.reset()
@@ -204,6 +240,7 @@ def run_model(stim_path, cfg_path, applied):
 def parse_dump(path):
     segments = [dict(output=[], counts={})]
     finished = False
+    totals = {}
     with open(path) as handle:
         for row in handle:
             fields = row.split()
@@ -221,15 +258,17 @@ def parse_dump(path):
                 segments[-1]["counts"]["clips"] = [int(f) for f in fields[1:]]
             elif fields[0] == "X":
                 segments.append(dict(output=[], counts={}))
+            elif fields[0] == "K":
+                totals = dict(overtakes=int(fields[1]), held=int(fields[2]))
             elif fields[0] == "Q":
                 finished = True
-    return segments, finished
+    return segments, finished, totals
 
 
 def check(stim_path, cfg_path, dump_path, cases_path):
     applied = set()
     expected = run_model(stim_path, cfg_path, applied)
-    got, finished = parse_dump(dump_path)
+    got, finished, totals = parse_dump(dump_path)
     failures = 0
 
     def fail(text):
@@ -267,7 +306,16 @@ def check(stim_path, cfg_path, dump_path, cases_path):
     entries = 15 * 16 // 2
     print(f"taper weights applied to output samples: {len(applied)} of the {entries} table entries")
     with open(cases_path) as handle:
-        sweeps = any("taper_sweep" in scenario for scenario in json.load(handle)["scenarios"])
+        scenarios = json.load(handle)["scenarios"]
+    sweeps = any("taper_sweep" in scenario for scenario in scenarios)
+    generated = [f for scenario in scenarios for f in scenario["frames"] if f.get("generated")]
+    waiting = sum(1 for f in generated if f.get("when") == "waiting")
+    print(f"generated frames: {totals.get('overtakes')} overtook a waiting frame start"
+          f" ({waiting} planned), stream held for {totals.get('held')} cycles")
+    if totals.get("overtakes", 0) < waiting:
+        fail("a generated frame planned to overtake a waiting frame start did not")
+    if generated and not totals.get("held"):
+        fail("no stream beat was offered while the generator owned the input")
     if sweeps and len(applied) != entries:
         missing = sorted({(t, d) for t in range(1, 16) for d in range(1, t + 1)} - applied)
         fail(f"taper sweep leaves entries unused: {missing[:10]}")
