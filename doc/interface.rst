@@ -990,7 +990,8 @@ The generated frame is admitted like any frame, with the rules of
 `Sequencing`_: it waits for its slot, takes the armed set if one is armed, and
 takes the next frame number and the next slot. Its lines are those of a
 well-formed frame of the context's geometry with zero samples, at up to one beat
-per cycle. They pass the same line checks as stream lines and are counted in
+per cycle. They pass the same line checks as stream lines, so a generator that breaks the
+line rules aborts the frame like a faulty stream, and they are counted in
 ``CNT_LINES``, and the frame in ``CNT_FRAMES``. From the admission of the
 generated frame until its last line has been judged, ``s_axis_tready`` is low
 and the input buffer keeps what it holds. A stream frame start that was waiting
@@ -1468,7 +1469,7 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
    * - 0x088
      - ``CNT_STALL``
      - RO
-     - cycles with a frame start waiting for admission
+     - cycles with a frame start, or a generated frame, waiting for admission
    * - 0x08C
      - ``CNT_DISCARD``
      - RO
