@@ -8,4 +8,6 @@ dv/coverage/mrs_cfar_cover.sv
 dv/coverage/mrs_dml_cover.sv
 dv/coverage/mrs_pcw_cover.sv
 dv/coverage/mrs_ctrl_cover.sv
+dv/coverage/mrs_tone_cover.sv
+dv/coverage/mrs_tone_sum_cover.sv
 dv/coverage/mrs_cover_bind.sv

@@ -168,3 +168,37 @@ bind mrs_dmle_pairs mrs_dmle_pairs_cover #(
               tab_data[1].gain == '0,
               tab_data[0].gain == '0})
 );
+
+bind mrs_top mrs_tone_cover u_tone_cover (
+  .clk           (clk),
+  .rst_n         (ctrl_rst_n),
+  .gen_pending   (acq.gen_pending),
+  .req           (acq.req),
+  .req_generated (acq.req_generated),
+  .grant         (acq.grant),
+  .selftest_write(apb.psel && apb.penable && !apb.pready && apb.pwrite &&
+                  (apb.paddr == mrs_pkg::APB_ADDR_W'('h004)) && apb.pstrb[0] && apb.pwdata[2]),
+  .slot_busy     ({(cfg.rc_owner[1] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[1] != mrs_pkg::OWNER_FREE),
+                   (cfg.rc_owner[0] != mrs_pkg::OWNER_FREE) || (cfg.dc_owner[0] != mrs_pkg::OWNER_FREE)}),
+  .acq_done      (acq.done),
+  .detect_start  (detect_stage.start),
+  .detect_slot   (detect_stage.slot),
+  .ctx_add       ({cfg.ctx[1].tone_add, cfg.ctx[0].tone_add}),
+  .ctx_generated ({cfg.ctx[1].generated, cfg.ctx[0].generated}),
+  .ctx_bfp       ({cfg.ctx[1].cube_bfp, cfg.ctx[0].cube_bfp}),
+  .ctx_ddm       ({cfg.ctx[1].ddm, cfg.ctx[0].ddm}),
+  .ctx_vel       ({cfg.ctx[1].vel, cfg.ctx[0].vel}),
+  .ctx_noise_on  ({cfg.ctx[1].tone_noise != '0, cfg.ctx[0].tone_noise != '0}),
+  .ctx_k_on      ({cfg.ctx[1].check_k != '0, cfg.ctx[0].check_k != '0}),
+  .stt_valid     (evt.stt_valid),
+  .stt_status    (evt.stt_status)
+);
+
+bind mrs_ingest_inject mrs_tone_sum_cover #(
+  .WIDE_W(WIDE_W)
+) u_cover (
+  .clk      (clk),
+  .rst_n    (rst_n),
+  .out_valid(out_valid),
+  .wide     ('{g_sample[0].wide_i, g_sample[0].wide_q, g_sample[1].wide_i, g_sample[1].wide_q})
+);
