@@ -18,6 +18,7 @@ rtl/common/mrs_ram_1p.sv
 rtl/common/mrs_ram_1r1w.sv
 rtl/common/mrs_ram_pad_read.sv
 rtl/common/mrs_fifo.sv
+rtl/common/mrs_crc32.sv
 rtl/common/mrs_reset_reg.sv
 rtl/common/mrs_cmul.sv
 rtl/common/mrs_sine_rom.sv

@@ -14,7 +14,8 @@ module mrs_mem
         mrs_rd_if.engine  snap_rd,
         mrs_wr_if.engine  ring_wr,
         mrs_evt_if.mem    evt,
-        mrs_axi_if.master axi
+        mrs_axi_if.master axi,
+        mrs_sig_if.mem    sig
 );
 
   // Port indices on each side
@@ -55,6 +56,8 @@ module mrs_mem
   logic [      N_WRITE-1:0] wr_refused;
   logic [   AXI_DATA_W-1:0] wr_buffer_data   [N_WRITE];
   logic [      N_WRITE-1:0] wr_buffer_pop;
+  logic [      N_WRITE-1:0] wr_sig_beat;
+  logic [      N_WRITE-1:0] wr_sig_slot;
   logic                     wr_room;
   logic                     wr_fire;
   logic [OUTSTANDING_W-1:0] wr_outstanding_q;
@@ -138,7 +141,9 @@ module mrs_mem
     .buffer_data(wr_buffer_data[WRITE_RC]),
     .buffer_pop (wr_buffer_pop[WRITE_RC]),
     .resp_valid (wr_resp_valid[WRITE_RC]),
-    .resp_error (b_error)
+    .resp_error (b_error),
+    .sig_beat   (wr_sig_beat[WRITE_RC]),
+    .sig_slot   (wr_sig_slot[WRITE_RC])
   );
 
   mrs_mem_wr_port #(
@@ -157,7 +162,9 @@ module mrs_mem
     .buffer_data(wr_buffer_data[WRITE_DC]),
     .buffer_pop (wr_buffer_pop[WRITE_DC]),
     .resp_valid (wr_resp_valid[WRITE_DC]),
-    .resp_error (b_error)
+    .resp_error (b_error),
+    .sig_beat   (wr_sig_beat[WRITE_DC]),
+    .sig_slot   (wr_sig_slot[WRITE_DC])
   );
 
   mrs_mem_wr_port #(
@@ -176,7 +183,9 @@ module mrs_mem
     .buffer_data(wr_buffer_data[WRITE_RING]),
     .buffer_pop (wr_buffer_pop[WRITE_RING]),
     .resp_valid (wr_resp_valid[WRITE_RING]),
-    .resp_error (b_error)
+    .resp_error (b_error),
+    .sig_beat   (wr_sig_beat[WRITE_RING]),
+    .sig_slot   (wr_sig_slot[WRITE_RING])
   );
 
   // Arbitrate reads
@@ -308,5 +317,22 @@ module mrs_mem
   );
 
   assign evt.owner_refused = (rd_refused != '0) || (wr_refused != '0);
+
+  // Cube write signatures, from the beats as they leave the client buffers
+  mrs_mem_sig u_sig (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .rc_beat(wr_sig_beat[WRITE_RC]),
+    .rc_slot(wr_sig_slot[WRITE_RC]),
+    .rc_data(wr_buffer_data[WRITE_RC]),
+    .dc_beat(wr_sig_beat[WRITE_DC]),
+    .dc_slot(wr_sig_slot[WRITE_DC]),
+    .dc_data(wr_buffer_data[WRITE_DC]),
+    .sig    (sig)
+  );
+
+  // Ring entries have no signature here
+  logic unused_ring_sig;
+  assign unused_ring_sig = ^{wr_sig_beat[WRITE_RING], wr_sig_slot[WRITE_RING]};
 
 endmodule

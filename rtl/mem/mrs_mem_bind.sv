@@ -51,6 +51,21 @@ bind mrs_mem mrs_mem_chk #(
   .axi_wlast     (axi.wlast)
 );
 
+bind mrs_mem_sig mrs_mem_sig_chk u_sig_chk (
+  .clk          (clk),
+  .rst_n        (rst_n),
+  .rc_clear     (sig.rc_clear),
+  .rc_clear_slot(sig.rc_clear_slot),
+  .rc_beat      (rc_beat),
+  .rc_slot      (rc_slot),
+  .rc_sig       (rc_sig),
+  .dc_clear     (sig.dc_clear),
+  .dc_clear_slot(sig.dc_clear_slot),
+  .dc_beat      (dc_beat),
+  .dc_slot      (dc_slot),
+  .dc_sig       (dc_sig)
+);
+
 bind mrs_mem_rd_port mrs_mem_rd_port_chk #(
     .CLIENT(CLIENT)
 ) u_rd_port_chk (
@@ -108,7 +123,11 @@ bind mrs_mem_wr_port mrs_mem_wr_port_chk u_wr_port_chk (
   .drop_last   (drop_last),
   .resp_valid  (resp_valid),
   .cpl_valid   (cpl_valid),
-  .rsp_valid   (wr.rsp_valid)
+  .rsp_valid   (wr.rsp_valid),
+  .slot_push   (wr.req_valid && wr.req_ready),
+  .slot_space  (slot_space),
+  .slot_valid  (slot_valid),
+  .sig_beat    (sig_beat)
 );
 
 bind mrs_mem_guard mrs_mem_guard_chk #(

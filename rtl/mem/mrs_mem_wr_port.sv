@@ -25,7 +25,11 @@ module mrs_mem_wr_port
 
   // Write responses with this client's ID
   input logic resp_valid,
-  input logic resp_error
+  input logic resp_error,
+
+  // Beats leaving the buffer, with the slot of their request
+  output logic sig_beat,
+  output logic sig_slot
 );
 
   localparam int unsigned BEATS = client_beats(CLIENT);
@@ -62,6 +66,9 @@ module mrs_mem_wr_port
   logic             rsp_error_q;
   logic [TAG_W-1:0] rsp_tag_q;
   logic             unused_signals;
+
+  logic slot_space;
+  logic slot_valid;
 
   // Accept requests and plan their bursts
   mrs_mem_agen #(
@@ -175,7 +182,55 @@ module mrs_mem_wr_port
   assign wr.rsp_error = rsp_error_q;
   assign wr.rsp_tag   = rsp_tag_q;
 
+  // Keep the slot of each accepted request until its last beat leaves the
+  // buffer. Six requests at most are pending (two in the address stages, two
+  // plans and two issued units in the buffer), so the queue never fills.
+  if (CLIENT == CLIENT_RC_WRITE || CLIENT == CLIENT_DC_WRITE) begin : g_sig
+    localparam int unsigned SLOT_DEPTH = 8;
+    localparam int unsigned SLOT_CNT_W = $clog2(SLOT_DEPTH + 1);
+    logic                  accept;
+    logic [    FILL_W-1:0] out_fill_q;
+    logic                  out_last;
+    logic [SLOT_CNT_W-1:0] slot_count;
+    logic                  unused_count;
+
+    assign accept   = wr.req_valid && wr.req_ready;
+    assign out_last = (out_fill_q == FILL_W'(BEATS - 1));
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        out_fill_q <= '0;
+      end else if (buffer_out) begin
+        out_fill_q <= out_last ? '0 : out_fill_q + 1'b1;
+      end
+    end
+
+    mrs_fifo #(
+        .WIDTH(1),
+        .DEPTH(SLOT_DEPTH)
+    ) u_slot_fifo (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (accept),
+      .in_ready (slot_space),
+      .in_data  (wr.req.slot),
+      .out_valid(slot_valid),
+      .out_ready(buffer_out && out_last),
+      .out_data (sig_slot),
+      .count    (slot_count)
+    );
+
+    assign sig_beat     = buffer_out;
+    assign unused_count = ^slot_count;
+  end else begin : g_no_sig
+    assign slot_space = 1'b1;
+    assign slot_valid = 1'b0;
+    assign sig_beat   = 1'b0;
+    assign sig_slot   = 1'b0;
+  end
+
+  // The slot queue's handshake flags only feed the checker
   assign unused_signals = ^{wr.data_last, plan.next_page, plan.len, plan.last_burst, plan.last_beat,
-                            buffer_valid, buffer_count, cpl_count};
+                            buffer_valid, buffer_count, cpl_count, slot_space, slot_valid};
 
 endmodule

@@ -19,7 +19,11 @@ module mrs_mem_wr_port_chk
   input logic                       drop_last,
   input logic                       resp_valid,
   input logic                       cpl_valid,
-  input logic                       rsp_valid
+  input logic                       rsp_valid,
+  input logic                       slot_push,
+  input logic                       slot_space,
+  input logic                       slot_valid,
+  input logic                       sig_beat
 );
 
   // The client holds its request and beats until they are taken
@@ -49,6 +53,13 @@ module mrs_mem_wr_port_chk
   assert property (@(posedge clk) disable iff (!rst_n) resp_valid |-> cpl_valid);
   a_refuse_alone :
   assert property (@(posedge clk) disable iff (!rst_n) !(resp_valid && drop_beat && drop_last));
+
+  // Every beat that leaves a cube buffer knows the slot of its request, and
+  // the slot queue never refuses a request
+  a_slot_room :
+  assert property (@(posedge clk) disable iff (!rst_n) slot_push |-> slot_space);
+  a_slot_known :
+  assert property (@(posedge clk) disable iff (!rst_n) sig_beat |-> slot_valid);
 
   a_rsp_known :
   assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(rsp_valid));

@@ -13,14 +13,25 @@ module mrs_pcw
         mrs_hs_if.sink    dml2_res,
         mrs_hs_if.sink    dmle_res,
         mrs_wr_if.client  ring_wr,
-        mrs_evt_if.pcw    evt
+        mrs_evt_if.pcw    evt,
+        mrs_sig_if.pcw    sig
 );
 
   // Entries carry data in their low bits, the rest is written as zero
-  localparam int unsigned ENTRY_W = 224;
+  localparam int unsigned ENTRY_W = 225;
   localparam int unsigned FIFO_W = ENTRY_W + 1;
   localparam int unsigned FIFO_DEPTH = 2;
   localparam int unsigned FIFO_CNT_W = $clog2(FIFO_DEPTH + 1);
+
+  // Record fields that the tone-cell check reads
+  typedef struct packed {
+    logic [RANGE_W-1:0]   range;
+    logic [DOPPLER_W-1:0] doppler;
+    logic                 read_error;
+    logic                 format_error;
+    logic [SNR_W-1:0]     beam_snr;
+    logic [STEER_W-1:0]   az_index;
+  } cell_record_t;
 
   typedef enum logic [1:0] {
     PCW_IDLE,
@@ -46,6 +57,7 @@ module mrs_pcw
   logic          [          15:0] drops_q;
   logic                           frame_done_q;
   logic                           write_error_q;
+  logic                           tone_dropped_q;
 
   mrs_meta_t                      meta_in;
   mrs_bf_res_t                    bf_in;
@@ -55,6 +67,9 @@ module mrs_pcw
   mrs_fstat_t                     fstat;
   logic                           frame_vel;
   logic          [  VEL_KS_W-1:0] vel_wraps;
+  logic                           frame_generated;
+  logic                           frame_tone;
+  logic                           frame_aborted;
 
   logic                           results_valid;
   logic                           take_record;
@@ -80,6 +95,28 @@ module mrs_pcw
   logic                           ring_full;
   logic          [          31:0] ring_head;
 
+  logic                                        record_issue;
+  mrs_record_t                                 issued;
+  logic                                        rec_clear;
+  logic            [   SIG_W-1:0]              rec_sig      [1];
+  logic            [ SIG_NUM-1:0][    SIG_W-1:0] sig_value;
+  logic            [ SIG_NUM-1:0]              sig_match_q;
+  logic                                        cell_valid_q;
+  cell_record_t                                cell_record_q;
+  logic            [   STEER_W:0]              az_above;
+  logic            [ STEER_W-1:0]              az_below;
+  logic                                        az_near;
+  logic                                        cell_pass;
+  logic                                        cell_hit_q;
+  logic            [ SIG_NUM-1:0][SIG_OUT_W-1:0] sig_check;
+  logic            [CELL_OUT_W-1:0]            cell_check;
+  logic                                        check_failed;
+  logic                                        stt_tone_q;
+  logic                                        stt_valid_q;
+  mrs_stt_status_t                             stt_status;
+  mrs_stt_status_t                             stt_status_q;
+  logic            [ SIG_NUM-1:0][    SIG_W-1:0] stt_sig_q;
+
   assign meta_in = mrs_meta_t'(meta.data);
   assign bf_in = mrs_bf_res_t'(bf_res.data);
   assign dml1_in = mrs_dml1_res_t'(dml1_res.data);
@@ -87,6 +124,9 @@ module mrs_pcw
   assign dmle_in = mrs_dmle_res_t'(dmle_res.data);
   assign fstat = cfg.fstat[slot_q];
   assign frame_vel = cfg.ctx[slot_q].vel;
+  assign frame_generated = cfg.ctx[slot_q].generated;
+  assign frame_tone = cfg.ctx[slot_q].tone_add || frame_generated;
+  assign frame_aborted = aborted_q || fstat.aborted;
 
   // Unwrapped index d_s + 128 k. The bin keeps the low bits, and a negative
   // bin lowers the wrap count above them by one.
@@ -126,6 +166,7 @@ module mrs_pcw
     record.flags[RF_FORMAT_ERROR]  = meta_in.format_error;
     record.cfar_snr                = meta_in.det.snr;
     record.noise                   = meta_in.det.noise;
+    record.generated               = frame_generated;
 
     // Demultiplexer result
     record.flags[RF_WEAK_ROTATION] = meta_in.ddm.weak_rotation;
@@ -173,7 +214,7 @@ module mrs_pcw
     summary.drops                      = drops_q;
     summary.failed_writes              = failed_q;
     summary.requests                   = requests_q;
-    summary.flags[SF_ABORTED]          = aborted_q || fstat.aborted;
+    summary.flags[SF_ABORTED]          = frame_aborted;
     summary.flags[SF_TILE_ERROR]       = fstat.tile_read_error;
     summary.flags[SF_CUBE_WRITE_ERROR] = fstat.cube_write_error;
     summary.flags[SF_RANGE_OVERFLOW]   = fstat.range_overflow;
@@ -191,6 +232,11 @@ module mrs_pcw
     summary.read_errors                = read_errors_q;
     summary.el_pairs                   = el_pairs_q;
     summary.vel_resolved               = vel_resolved_q;
+    summary.tone                       = frame_tone;
+    summary.generated                  = frame_generated;
+    summary.selftest_failed            = check_failed;
+    summary.sig_check                  = sig_check;
+    summary.cell_check                 = cell_check;
   end
 
   // Frame control
@@ -241,6 +287,7 @@ module mrs_pcw
       format_error_q <= 1'b0;
       total_q        <= '0;
       drops_q        <= '0;
+      tone_dropped_q <= 1'b0;
     end else begin
       if ((state_q == PCW_IDLE) && angle_stage.start) begin
         frame_q        <= angle_stage.frame;
@@ -257,6 +304,7 @@ module mrs_pcw
         format_error_q <= 1'b0;
         total_q        <= '0;
         drops_q        <= '0;
+        tone_dropped_q <= 1'b0;
       end else begin
         if (take_record) begin
           seq_q          <= seq_q + 1'b1;
@@ -268,9 +316,10 @@ module mrs_pcw
           format_error_q <= format_error_q || meta_in.format_error;
         end
         if (take_end) begin
-          total_q      <= meta_in.total;
-          drops_q      <= meta_in.drops;
-          vel_no_map_q <= meta_in.vel_no_map;
+          total_q        <= meta_in.total;
+          drops_q        <= meta_in.drops;
+          vel_no_map_q   <= meta_in.vel_no_map;
+          tone_dropped_q <= meta_in.tone_dropped;
         end
         if (record_error) begin
           failed_q <= failed_q + 1'b1;
@@ -320,6 +369,132 @@ module mrs_pcw
     .head            (ring_head)
   );
 
+  // Records signature over the entries as they are issued, frame and seq
+  // taken as zero
+  assign record_issue = fifo_out_valid && fifo_out_ready && !fifo_out_data[ENTRY_W];
+  assign issued       = mrs_record_t'(AXI_DATA_W'(fifo_out_data[ENTRY_W-1:0]));
+  assign rec_clear    = (state_q == PCW_IDLE) && angle_stage.start;
+
+  mrs_crc32 #(
+    .DATA_W  (AXI_DATA_W),
+    .CHANNELS(1)
+  ) u_rec_crc (
+    .clk    (clk),
+    .rst_n  (rst_n),
+    .clear  (rec_clear),
+    .enable (record_issue),
+    .channel(1'b0),
+    .data   ({issued[$bits(issued)-1:SEQ_W+FRAME_W], (SEQ_W + FRAME_W)'(0)}),
+    .crc    (rec_sig)
+  );
+
+  // Compare the signatures with their expected values. The compare is
+  // registered, which is safe because the summary waits for the last record's
+  // response, at least three cycles after the record went into the signature.
+  assign sig_value[SIG_RC]  = sig.rc_sig[slot_q];
+  assign sig_value[SIG_DC]  = sig.dc_sig[slot_q];
+  assign sig_value[SIG_REC] = rec_sig[0];
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < SIG_NUM; i++) begin
+      sig_match_q[i] <= (sig_value[i] == cfg.ctx[slot_q].sig_expected[i]);
+    end
+  end
+
+  // Register the issued record, then judge it against the tone cell
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_valid_q <= 1'b0;
+    end else begin
+      cell_valid_q <= record_issue;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cell_record_q.range        <= issued.range;
+    cell_record_q.doppler      <= issued.doppler;
+    cell_record_q.read_error   <= issued.flags[RF_READ_ERROR];
+    cell_record_q.format_error <= issued.flags[RF_FORMAT_ERROR];
+    cell_record_q.beam_snr     <= issued.beam_snr;
+    cell_record_q.az_index     <= issued.az_index;
+  end
+
+  // The distance of az_index from the expected index is taken from whichever
+  // difference does not borrow
+  assign az_above  = {1'b0, cell_record_q.az_index} - {1'b0, cfg.ctx[slot_q].check_az};
+  assign az_below  = cfg.ctx[slot_q].check_az - cell_record_q.az_index;
+  assign az_near   = az_above[STEER_W] ? (az_below <= cfg.ctx[slot_q].check_az_tol)
+                                       : (az_above[STEER_W-1:0] <= cfg.ctx[slot_q].check_az_tol);
+  assign cell_pass = (cell_record_q.range == cfg.ctx[slot_q].check_range) &&
+                     (cell_record_q.doppler == cfg.ctx[slot_q].check_doppler) &&
+                     !cell_record_q.read_error && !cell_record_q.format_error &&
+                     (cell_record_q.beam_snr >= cfg.ctx[slot_q].check_snr) && az_near;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || rec_clear) begin
+      cell_hit_q <= 1'b0;
+    end else if (cell_valid_q && cell_pass) begin
+      cell_hit_q <= 1'b1;
+    end
+  end
+
+  // Outcomes of the checks
+  always_comb begin
+    for (int i = 0; i < SIG_NUM; i++) begin
+      if (!frame_tone || !cfg.ctx[slot_q].sig_enable[i]) begin
+        sig_check[i] = SIG_OFF;
+      end else if (frame_aborted) begin
+        sig_check[i] = SIG_ABORTED;
+      end else if (sig_match_q[i]) begin
+        sig_check[i] = SIG_PASSED;
+      end else begin
+        sig_check[i] = SIG_FAILED;
+      end
+    end
+
+    if (!frame_tone || !cfg.ctx[slot_q].check_cell) begin
+      cell_check = CELL_OFF;
+    end else if (frame_aborted) begin
+      cell_check = CELL_ABORTED;
+    end else if (cell_hit_q) begin
+      cell_check = CELL_PASSED;
+    end else if (tone_dropped_q) begin
+      cell_check = CELL_DROPPED;
+    end else begin
+      cell_check = CELL_FAILED;
+    end
+
+    check_failed = (cell_check == CELL_FAILED);
+    for (int i = 0; i < SIG_NUM; i++) begin
+      check_failed |= (sig_check[i] == SIG_FAILED);
+    end
+  end
+
+  // Hold the self-test result of the frame for its summary's response
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stt_tone_q <= 1'b0;
+    end else if (take_summary) begin
+      stt_tone_q <= frame_tone;
+    end
+  end
+
+  always_comb begin
+    stt_status            = '0;
+    stt_status.frame      = frame_q;
+    stt_status.sig_check  = sig_check;
+    stt_status.cell_check = cell_check;
+    stt_status.generated  = frame_generated;
+    stt_status.failed     = check_failed;
+  end
+
+  always_ff @(posedge clk) begin
+    if (take_summary) begin
+      stt_status_q <= stt_status;
+      stt_sig_q    <= sig_value;
+    end
+  end
+
   // Interrupt coalescing
   mrs_pcw_coal u_coal (
     .clk             (clk),
@@ -336,15 +511,17 @@ module mrs_pcw
     if (!rst_n) begin
       frame_done_q  <= 1'b0;
       write_error_q <= 1'b0;
+      stt_valid_q   <= 1'b0;
     end else begin
       frame_done_q  <= summary_response;
       write_error_q <= response_error;
+      stt_valid_q   <= summary_response && stt_tone_q;
     end
   end
 
   // Coarse azimuth beam and reserved entry bits are not written
   logic unused_bits;
-  assign unused_bits = ^{bf_in.az_beam, record[$bits(
+  assign unused_bits = ^{bf_in.az_beam, issued[SEQ_W+FRAME_W-1:0], record[$bits(
     record
   )-1:ENTRY_W], summary[$bits(
     summary
@@ -355,5 +532,8 @@ module mrs_pcw
   assign evt.frame_done = frame_done_q;
   assign evt.ring_head = ring_head;
   assign angle_stage.done = frame_done_q;
+  assign evt.stt_valid = stt_valid_q;
+  assign evt.stt_status = stt_status_q;
+  assign evt.stt_sig = stt_sig_q;
 
 endmodule

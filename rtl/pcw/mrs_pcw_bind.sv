@@ -54,5 +54,19 @@ bind mrs_pcw mrs_pcw_chk u_pcw_chk (
   .summary_records  (summary.records),
   .summary_vel      (summary.vel),
   .summary_no_map   (summary.vel_no_map),
-  .summary_resolved (summary.vel_resolved)
+  .summary_resolved (summary.vel_resolved),
+  .frame_tone       (cfg.ctx[slot_q].tone_add || cfg.ctx[slot_q].generated),
+  .frame_generated  (cfg.ctx[slot_q].generated),
+  .rec_clear        (rec_clear),
+  .record_issue     (record_issue),
+  .issued_generated (issued.generated),
+  .record_generated (record.generated),
+  .summary_tone     (summary.tone),
+  .summary_generated(summary.generated),
+  .summary_failed   (summary.selftest_failed),
+  .summary_sig_rc   (summary.sig_check[SIG_RC]),
+  .summary_sig_dc   (summary.sig_check[SIG_DC]),
+  .summary_sig_rec  (summary.sig_check[SIG_REC]),
+  .summary_cell     (summary.cell_check),
+  .stt_valid        (evt.stt_valid)
 );

@@ -37,13 +37,31 @@ module mrs_pcw_chk
   input logic          [         SEQ_W-1:0] summary_records,
   input logic                               summary_vel,
   input logic                               summary_no_map,
-  input logic          [         SEQ_W-1:0] summary_resolved
+  input logic          [         SEQ_W-1:0] summary_resolved,
+
+  // Self-test
+  input logic                               frame_tone,
+  input logic                               frame_generated,
+  input logic                               rec_clear,
+  input logic                               record_issue,
+  input logic                               issued_generated,
+  input logic                               record_generated,
+  input logic                               summary_tone,
+  input logic                               summary_generated,
+  input logic                               summary_failed,
+  input logic          [     SIG_OUT_W-1:0] summary_sig_rc,
+  input logic          [     SIG_OUT_W-1:0] summary_sig_dc,
+  input logic          [     SIG_OUT_W-1:0] summary_sig_rec,
+  input logic          [    CELL_OUT_W-1:0] summary_cell,
+  input logic                               stt_valid
 );
 
   localparam logic signed [DDM_EXP_W-1:0] EXP_MAX = 6;
   localparam int VEL_FULL_MIN = -1984;
   localparam int VEL_FULL_MAX = 1983;
 
+  logic                             summary_seen_q;
+  logic                             summary_tone_q;
   logic                             detection;
   logic                             end_marker;
   logic                             vel_seen_q;
@@ -120,13 +138,15 @@ module mrs_pcw_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     end_marker && !frame_vel |-> !meta_vel_no_map);
 
-  // Only a resolved detection has a wrap count, within -K to K, and a weak one is unresolved
+  // Only a resolved detection has a wrap count, within -K to K, and a weak one is
+  // unresolved. The tone cell of a frame with the tone on takes its programmed
+  // wrap count, which may lie outside -K to K
   a_vel_result :
   assert property (@(posedge clk) disable iff (!rst_n)
     detection && frame_vel |-> (meta_vel.resolved || (meta_vel.k == '0)) &&
                                !(meta_vel.resolved && meta_vel.weak_rival) &&
-                               (int'(meta_vel.k) <= int'(frame_vel_k)) &&
-                               (int'(meta_vel.k) >= -int'(frame_vel_k)));
+                               (frame_tone || ((int'(meta_vel.k) <= int'(frame_vel_k)) &&
+                                               (int'(meta_vel.k) >= -int'(frame_vel_k)))));
 
   // An aborted frame never has a usable kept map, and a frame without one resolves nothing
   always_ff @(posedge clk) begin
@@ -142,7 +162,7 @@ module mrs_pcw_chk
     end_marker && frame_vel && frame_aborted |-> meta_vel_no_map);
   a_vel_no_map_unresolved :
   assert property (@(posedge clk) disable iff (!rst_n)
-    end_marker && frame_vel && meta_vel_no_map |-> !vel_seen_q);
+    end_marker && frame_vel && meta_vel_no_map && !frame_tone |-> !vel_seen_q);
 
   // Records of a frame with the feature off carry the fields of release 1.3
   a_vel_record_off :
@@ -169,5 +189,57 @@ module mrs_pcw_chk
   assert property (@(posedge clk) disable iff (!rst_n)
     summary_taken |-> (summary_resolved <= summary_records) &&
                       (!summary_no_map || (summary_resolved == '0)));
+
+  // The records signature restarts at every frame start and is read once per
+  // frame, after the last record has gone through it
+  always_ff @(posedge clk) begin
+    if (!rst_n || start) begin
+      summary_seen_q <= 1'b0;
+    end else if (summary_taken) begin
+      summary_seen_q <= 1'b1;
+    end
+  end
+
+  a_rec_sig_restart :
+  assert property (@(posedge clk) disable iff (!rst_n) rec_clear == (idle && start));
+  a_rec_sig_once :
+  assert property (@(posedge clk) disable iff (!rst_n) summary_taken |-> !summary_seen_q);
+  a_rec_sig_settled :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    summary_taken |-> !$past(record_issue) && !$past(record_issue, 2));
+
+  // Every record of a generated frame carries the flag, and no other record does
+  a_generated_record :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_taken |-> record_generated == frame_generated);
+  a_generated_issued :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    record_issue |-> issued_generated == frame_generated);
+
+  // A frame with the tone off has no self-test fields, and flag 15 follows the outcomes
+  a_tone_off_summary :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    summary_taken && !frame_tone |-> !summary_tone && !summary_generated && !summary_failed &&
+                                     (summary_sig_rc == '0) && (summary_sig_dc == '0) &&
+                                     (summary_sig_rec == '0) && (summary_cell == '0));
+  a_summary_failed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    summary_taken |-> summary_failed == ((summary_cell == CELL_FAILED) ||
+                                         (summary_sig_rc == SIG_FAILED) ||
+                                         (summary_sig_dc == SIG_FAILED) ||
+                                         (summary_sig_rec == SIG_FAILED)));
+
+  // The self-test event comes with the frame-done pulse of every frame with
+  // the tone on, and with no other
+  always_ff @(posedge clk) begin
+    if (summary_taken) begin
+      summary_tone_q <= frame_tone;
+    end
+  end
+
+  a_stt_with_done :
+  assert property (@(posedge clk) disable iff (!rst_n) stt_valid |-> done);
+  a_stt_tone :
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> stt_valid == summary_tone_q);
 
 endmodule

@@ -32,6 +32,7 @@ package mem_tb_pkg;
   int doppler_max = 16;
   int wide_pct = 10;
   int churn_gap = 0;
+  int sig_clear_pct = 0;
 
   // Layout registers, mirrored into the configuration
   longint rc_base[2];
@@ -64,6 +65,11 @@ package mem_tb_pkg;
   int bfp_snap_split[int];
   int context_changes = 0;
 
+  // Signature checks and clears, per client and slot
+  int sig_checks = 0;
+  int sig_clears[8][2];
+  int sig_interleaved[8];
+
   // Memory as the model holds it, and as the testbench expects it
   beat_t model_mem[longint];
   beat_t exp_mem[longint];
@@ -84,6 +90,43 @@ package mem_tb_pkg;
 
   function automatic bit chance(int pct);
     return int'($urandom_range(99)) < pct;
+  endfunction
+
+  // CRC-32 of zlib, bit by bit: reflected polynomial, preset and final
+  // complement left to the caller
+  function automatic bit [31:0] crc_byte(bit [31:0] state, bit [7:0] value);
+    for (int i = 0; i < 8; i++) begin
+      bit feedback;
+      feedback = state[0] ^ value[i];
+      state = state >> 1;
+      if (feedback) begin
+        state ^= 32'hEDB8_8320;
+      end
+    end
+    return state;
+  endfunction
+
+  // A beat goes in as 32 bytes, byte 0 first
+  function automatic bit [31:0] crc_beat(bit [31:0] state, beat_t beat);
+    for (int i = 0; i < AXI_BEAT_BYTES; i++) begin
+      state = crc_byte(state, beat[8*i+:8]);
+    end
+    return state;
+  endfunction
+
+  // The check value of CRC-32 ("123456789" gives 0xCBF43926) proves the
+  // reference before any signature is compared with it
+  function automatic void check_crc_reference();
+    string     text;
+    bit [31:0] state;
+    text  = "123456789";
+    state = '1;
+    for (int i = 0; i < text.len(); i++) begin
+      state = crc_byte(state, text[i]);
+    end
+    if (~state != 32'hCBF4_3926) begin
+      fail($sformatf("CRC reference gives 0x%08h for the check string", ~state));
+    end
   endfunction
 
   // Contents of a beat that was never written

@@ -8,13 +8,17 @@ module mem_wr_client
 #(
   parameter int ID = 0
 ) (
-  input logic            clk,
-  input logic            rst_n,
-        mrs_cfg_if.unit  cfg,
-        mrs_wr_if.client wr
+  input  logic             clk,
+  input  logic             rst_n,
+         mrs_cfg_if.unit   cfg,
+         mrs_wr_if.client  wr,
+  output logic             sig_clear,
+  output logic             sig_clear_slot,
+  input  logic [SIG_W-1:0] sig_value     [2]
 );
 
   localparam int BEATS = (ID == ID_RING_WRITE) ? 1 : 4;
+  localparam bit SIGNED = (ID == ID_RC_WRITE) || (ID == ID_DC_WRITE);
 
   // The address and format are fixed when the request is taken
   typedef struct {
@@ -30,11 +34,13 @@ module mem_wr_client
     bit    failed;
   } pend_t;
 
-  xfer_t req_q[$];
-  xfer_t data_q[$];
-  pend_t pend_q[$];
-  int    beat_index;
-  bit    in_reset;
+  xfer_t     req_q      [$];
+  xfer_t     data_q     [$];
+  pend_t     pend_q     [$];
+  int        beat_index;
+  bit        in_reset;
+  bit [31:0] exp_crc    [2];
+  int        quiet      [2];
 
   // Owner that the buffer must have for this client
   function automatic bit owns(int slot);
@@ -99,11 +105,50 @@ module mem_wr_client
     return x;
   endfunction
 
+  // Fold a transfer into its slot's expected signature in request order,
+  // whether it is refused or fails later
+  function automatic void sig_fold(xfer_t x);
+    if (!SIGNED) begin
+      return;
+    end
+    for (int i = 0; i < BEATS; i++) begin
+      exp_crc[x.req.slot] = crc_beat(exp_crc[x.req.slot], x.data[i]);
+    end
+  endfunction
+
   function automatic void add_xfer();
     xfer_t x;
     x = make_xfer();
     req_q.push_back(x);
     data_q.push_back(x);
+    sig_fold(x);
+  endfunction
+
+  // Transfers of a slot from their draw until their response
+  function automatic int alive(int slot);
+    int n;
+    n = 0;
+    foreach (req_q[i]) begin
+      n += (int'(req_q[i].req.slot) == slot);
+    end
+    foreach (pend_q[i]) begin
+      n += (int'(pend_q[i].x.req.slot) == slot);
+    end
+    return n;
+  endfunction
+
+  // Compare both slots' signatures once nothing is in flight
+  function automatic void check_sig();
+    if (!SIGNED) begin
+      return;
+    end
+    for (int s = 0; s < 2; s++) begin
+      if (sig_value[s] !== ~exp_crc[s]) begin
+        fail($sformatf("client %0d: signature of slot %0d is 0x%08h, expected 0x%08h", ID, s,
+                       sig_value[s], ~exp_crc[s]));
+      end
+    end
+    sig_checks++;
   endfunction
 
   // Place a request in the format of its slot's context
@@ -193,6 +238,10 @@ module mem_wr_client
       data_q.delete();
       exp_bursts[ID].delete();
       beat_index = 0;
+      exp_crc = '{'1, '1};
+      quiet = '{0, 0};
+      sig_clear <= 1'b0;
+      sig_clear_slot <= 1'b0;
       if (traffic_on && gen_pct[ID] > 0) begin
         add_xfer();
       end
@@ -233,6 +282,37 @@ module mem_wr_client
               gen_pct[ID]
           )) begin
         add_xfer();
+      end
+
+      // Clear the signature of a slot that has nothing in flight, often
+      // while the other slot is busy
+      sig_clear <= 1'b0;
+      if (SIGNED && traffic_on && sig_clear_pct > 0 && chance(sig_clear_pct)) begin
+        int slot;
+        slot = int'($urandom_range(1));
+        if (alive(slot) == 0) begin
+          sig_clear      <= 1'b1;
+          sig_clear_slot <= slot[0];
+          exp_crc[slot] = '1;
+          quiet[slot]   = -1;
+          sig_clears[ID][slot]++;
+          if (alive(1 - slot) != 0) begin
+            sig_interleaved[ID]++;
+          end
+        end
+      end
+
+      // Compare a slot's signature once it has been quiet for four cycles,
+      // which covers the last beat's way through the signature pipeline
+      for (int s = 0; s < 2; s++) begin
+        quiet[s] = (alive(s) == 0) ? quiet[s] + 1 : 0;
+        if (SIGNED && quiet[s] == 4) begin
+          if (sig_value[s] !== ~exp_crc[s]) begin
+            fail($sformatf("client %0d: signature of slot %0d is 0x%08h, expected 0x%08h", ID, s,
+                           sig_value[s], ~exp_crc[s]));
+          end
+          sig_checks++;
+        end
       end
     end
 

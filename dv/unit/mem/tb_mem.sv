@@ -27,6 +27,10 @@ module tb_mem;
   mrs_wr_if ring_wr ();
   mrs_rd_if tile_rd ();
   mrs_rd_if snap_rd ();
+  mrs_sig_if sig ();
+
+  logic ring_sig_clear;
+  logic ring_sig_clear_slot;
 
   assign core_rst_n = rst_n_in & axi_rst_n;
 
@@ -46,7 +50,8 @@ module tb_mem;
     .snap_rd  (snap_rd),
     .ring_wr  (ring_wr),
     .evt      (evt),
-    .axi      (axi)
+    .axi      (axi),
+    .sig      (sig)
   );
 
   mem_axi_model u_model (
@@ -59,28 +64,37 @@ module tb_mem;
   mem_wr_client #(
       .ID(ID_RC_WRITE)
   ) u_rc (
-    .clk  (clk),
-    .rst_n(core_rst_n),
-    .cfg  (cfg),
-    .wr   (rc_wr)
+    .clk           (clk),
+    .rst_n         (core_rst_n),
+    .cfg           (cfg),
+    .wr            (rc_wr),
+    .sig_clear     (sig.rc_clear),
+    .sig_clear_slot(sig.rc_clear_slot),
+    .sig_value     (sig.rc_sig)
   );
 
   mem_wr_client #(
       .ID(ID_DC_WRITE)
   ) u_dc (
-    .clk  (clk),
-    .rst_n(core_rst_n),
-    .cfg  (cfg),
-    .wr   (dc_wr)
+    .clk           (clk),
+    .rst_n         (core_rst_n),
+    .cfg           (cfg),
+    .wr            (dc_wr),
+    .sig_clear     (sig.dc_clear),
+    .sig_clear_slot(sig.dc_clear_slot),
+    .sig_value     (sig.dc_sig)
   );
 
   mem_wr_client #(
       .ID(ID_RING_WRITE)
   ) u_ring (
-    .clk  (clk),
-    .rst_n(core_rst_n),
-    .cfg  (cfg),
-    .wr   (ring_wr)
+    .clk           (clk),
+    .rst_n         (core_rst_n),
+    .cfg           (cfg),
+    .wr            (ring_wr),
+    .sig_clear     (ring_sig_clear),
+    .sig_clear_slot(ring_sig_clear_slot),
+    .sig_value     (sig.rc_sig)
   );
 
   mem_rd_client #(
@@ -371,6 +385,14 @@ module tb_mem;
     $display("[%0d] memory: %0d written beats match", cycle, checked);
   endtask
 
+  // Signatures of both cube clients against the reference
+  task automatic check_signatures();
+    u_rc.check_sig();
+    u_dc.check_sig();
+    $display("[%0d] signatures: RC 0x%08h 0x%08h, DC 0x%08h 0x%08h, %0d compares so far", cycle,
+             sig.rc_sig[0], sig.rc_sig[1], sig.dc_sig[0], sig.dc_sig[1], sig_checks);
+  endtask
+
   task automatic report();
     string names[8];
     names[ID_RC_WRITE]   = "range-cube writes";
@@ -512,6 +534,52 @@ module tb_mem;
         || u_model.held_aw_seen == 0 || u_model.held_w_seen == 0 || u_model.cut_burst_seen == 0
         || u_model.fill_beats == 0 || first_cycle_accepts == 0) begin
       fail("a reset case was not reached");
+    end
+  endtask
+
+  // Cube signatures of both slots, with clears of a slot while the other one
+  // is written, and with refused and failed writes
+  task automatic test_signature();
+    err_permille  = 30;
+    sig_clear_pct = 10;
+    for (int phase = 0; phase < 6; phase++) begin
+      any_slot = (phase >= 3);
+      if (phase < 3) begin
+        set_owners(phase[0]);
+      end else begin
+        set_random_owners();
+      end
+      if (bfp_run) begin
+        draw_formats(phase);
+      end
+      random_knobs();
+      foreach (max_inflight[i]) begin
+        max_inflight[i] = rand_range(2, 8);
+      end
+      set_traffic(rand_range(1, 5), rand_range(5, 30), rand_range(10, 40), rand_range(10, 40),
+                  rand_range(2, 20));
+      $display("[%0d] phase %0d: %0s", cycle, phase, any_slot ? "both slots" : "owned slot only");
+      run_phase(cycles / 6);
+      check_signatures();
+    end
+    sig_clear_pct = 0;
+    $display("[%0d] clears: RC %0d and %0d, DC %0d and %0d, %0d and %0d beside a busy slot",
+             cycle, sig_clears[ID_RC_WRITE][0], sig_clears[ID_RC_WRITE][1],
+             sig_clears[ID_DC_WRITE][0], sig_clears[ID_DC_WRITE][1],
+             sig_interleaved[ID_RC_WRITE], sig_interleaved[ID_DC_WRITE]);
+    foreach (sig_clears[i, s]) begin
+      if ((i == ID_RC_WRITE || i == ID_DC_WRITE) && sig_clears[i][s] == 0) begin
+        fail($sformatf("ID %0d: signature of slot %0d never cleared", i, s));
+      end
+    end
+    if (sig_interleaved[ID_RC_WRITE] == 0 || sig_interleaved[ID_DC_WRITE] == 0) begin
+      fail("no clear met traffic on the other slot");
+    end
+    if (refused_xfers[ID_RC_WRITE] == 0 || refused_xfers[ID_DC_WRITE] == 0) begin
+      fail("no cube write was refused");
+    end
+    if (error_xfers[ID_RC_WRITE] == 0 || error_xfers[ID_DC_WRITE] == 0) begin
+      fail("no cube write failed");
     end
   endtask
 
@@ -731,6 +799,7 @@ module tb_mem;
       doppler_max = 32;
     end
     $display("[%0d] mem test %s, %0d cycles", cycle, test_name, cycles);
+    check_crc_reference();
 
     rst_n_in  = 1'b0;
     axi_rst_n = 1'b0;
@@ -749,6 +818,7 @@ module tb_mem;
       "refusal": test_refusal();
       "reset": test_reset();
       "bandwidth": test_bandwidth();
+      "signature", "bfp_signature": test_signature();
       "bfp_traffic": test_bfp_traffic();
       "bfp_shapes": test_bfp_shapes();
       "bfp_refusal": begin
@@ -765,6 +835,7 @@ module tb_mem;
     endcase
 
     quiesce();
+    check_signatures();
     check_memory();
     report();
     if (errors != 0) begin

@@ -19,13 +19,14 @@ $(MEM_SIM): $(MEM_SRCS) dv/unit/mem/unit.mk
 	$(VERILATOR) $(VL_SIM) --timescale 1ns/1ps --top-module tb_mem -Mdir $(MEM_BUILD)/obj \
 	  $(MEM_SRCS)
 
-# Each line of the case file runs one test on its own seed; the refusal and
-# reset tests of both formats turn off the assertion that flags refused requests
+# Each line of the case file runs one test on its own seed; the refusal, reset
+# and signature tests of both formats turn off the assertion that flags refused
+# requests
 test-mem: $(MEM_SIM)
 	@echo "== mem: run"
 	@grep -v '^#' $(MEM_CASES) | while read test seed cycles; do \
 	  extra=""; \
-	  case "$$test" in *refusal|*reset) extra=+mrs_mem_refusal_expected;; esac; \
+	  case "$$test" in *refusal|*reset|*signature) extra=+mrs_mem_refusal_expected;; esac; \
 	  echo "== mem: $$test, seed $$seed, $$cycles cycles"; \
 	  $(MEM_SIM) $(VL_RUN) +verilator+seed+$$seed +test=$$test +cycles=$$cycles $$extra \
 	    || exit 1; \
@@ -40,7 +41,7 @@ soak-mem: $(MEM_SIM)
 	@for seed in $(MEM_SOAK_SEEDS); do \
 	  for test in traffic refusal reset bfp_traffic bfp_refusal bfp_reset; do \
 	    extra=""; \
-	    case "$$test" in *refusal|*reset) extra=+mrs_mem_refusal_expected;; esac; \
+	    case "$$test" in *refusal|*reset|*signature) extra=+mrs_mem_refusal_expected;; esac; \
 	    echo "== mem: $$test, seed $$seed, $(MEM_SOAK_CYCLES) cycles"; \
 	    $(MEM_SIM) $(VL_RUN) +verilator+seed+$$seed +test=$$test +cycles=$(MEM_SOAK_CYCLES) \
 	      $$extra || exit 1; \

@@ -14,6 +14,7 @@ module tb_pcw;
   mrs_stage_if angle_stage ();
   mrs_wr_if ring_wr ();
   mrs_evt_if evt ();
+  mrs_sig_if sig ();
 
   mrs_hs_if #(
     .W($bits(mrs_meta_t))
@@ -57,7 +58,8 @@ module tb_pcw;
     .dml2_res   (dml2_res),
     .dmle_res   (dmle_res),
     .ring_wr    (ring_wr),
-    .evt        (evt)
+    .evt        (evt),
+    .sig        (sig)
   );
 
   task automatic fail(input string msg);
@@ -120,6 +122,22 @@ module tb_pcw;
     int         total;
     int         drops;
     det_t       dets[$];
+
+    // Self-test settings, the cube signatures of the frame's slot, and the
+    // end marker's flag for a tone cell dropped by the list overflow
+    bit          generated;
+    bit          tone_add;
+    bit          check_cell;
+    logic [7:0]  check_range;
+    logic [6:0]  check_doppler;
+    logic [8:0]  check_snr;
+    logic [7:0]  check_az;
+    logic [7:0]  check_az_tol;
+    logic [2:0]  sig_enable;
+    logic [31:0] sig_expected[3];
+    logic [31:0] rc_sig;
+    logic [31:0] dc_sig;
+    bit          tone_dropped;
   } frame_t;
 
   // One expected entry. A summary is completed when its write is seen.
@@ -162,6 +180,7 @@ module tb_pcw;
     end
     e[136:128] = d.snr;
     e[159:144] = d.noise;
+    e[224]     = f.generated;
     e[171:160] = d.doppler_full;
     e[179:176] = d.rotation;
     e[188:184] = d.ddm_exp;
@@ -228,7 +247,126 @@ module tb_pcw;
     e[175:160] = 16'(read_errors);
     e[188:176] = 13'(el_pairs);
     e[204:192] = 13'(vel_resolved);
+
+    // Self-test flags and outcomes
+    if (tone_on(f)) begin
+      logic [1:0] outcome[3];
+      logic [2:0] cell_code;
+      outcome = sig_outcomes(f);
+      cell_code = cell_outcome(f);
+      e[125] = 1'b1;
+      e[126] = f.generated;
+      e[127] = check_failed(f);
+      e[209:208] = outcome[0];
+      e[211:210] = outcome[1];
+      e[213:212] = outcome[2];
+      e[218:216] = cell_code;
+    end
     return e;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Self-test reference: CRC-32 bit by bit and the check rules
+  // ---------------------------------------------------------------------------
+
+  function automatic bit [31:0] crc_byte(input bit [31:0] state, input bit [7:0] value);
+    for (int i = 0; i < 8; i++) begin
+      bit feedback = state[0] ^ value[i];
+      state = state >> 1;
+      if (feedback) state ^= 32'hEDB8_8320;
+    end
+    return state;
+  endfunction
+
+  // The check string of CRC-32 gives 0xCBF43926
+  function automatic bit crc_reference_ok();
+    string text = "123456789";
+    bit [31:0] state = '1;
+    for (int i = 0; i < text.len(); i++) state = crc_byte(state, text[i]);
+    return ~state == 32'hCBF4_3926;
+  endfunction
+
+  function automatic bit tone_on(input frame_t f);
+    return f.tone_add || f.generated;
+  endfunction
+
+  // Records of the frame as written, frame and seq taken as zero, 32 bytes each
+  function automatic logic [31:0] records_signature(input frame_t f);
+    bit [31:0] state = '1;
+    foreach (f.dets[i]) begin
+      logic [255:0] e = record_bits(f, i, f.dets[i]);
+      e[28:0] = '0;
+      for (int b = 0; b < 32; b++) state = crc_byte(state, e[8*b+:8]);
+    end
+    return ~state;
+  endfunction
+
+  function automatic bit record_at_cell(input frame_t f, input logic [255:0] e);
+    int az = int'(e[71:64]);
+    int distance = (az > int'(f.check_az)) ? az - int'(f.check_az) : int'(f.check_az) - az;
+    return e[39:32] == f.check_range && e[46:40] == f.check_doppler && !e[57] && !e[62] &&
+           e[120:112] >= f.check_snr && distance <= int'(f.check_az_tol);
+  endfunction
+
+  function automatic logic [2:0] cell_outcome(input frame_t f);
+    bit passed = 0;
+    if (!tone_on(f) || !f.check_cell) return 3'd0;
+    if (f.aborted || f.fstat.aborted) return 3'd3;
+    foreach (f.dets[i]) passed |= record_at_cell(f, record_bits(f, i, f.dets[i]));
+    if (passed) return 3'd1;
+    if (f.tone_dropped) return 3'd4;
+    return 3'd2;
+  endfunction
+
+  function automatic logic [31:0] frame_signature(input frame_t f, input int index);
+    case (index)
+      0: return f.rc_sig;
+      1: return f.dc_sig;
+      default: return records_signature(f);
+    endcase
+  endfunction
+
+  typedef logic [1:0] outcomes_t[3];
+
+  function automatic outcomes_t sig_outcomes(input frame_t f);
+    outcomes_t outcome;
+    for (int i = 0; i < 3; i++) begin
+      if (!tone_on(f) || !f.sig_enable[i]) outcome[i] = 2'd0;
+      else if (f.aborted || f.fstat.aborted) outcome[i] = 2'd3;
+      else if (frame_signature(f, i) == f.sig_expected[i]) outcome[i] = 2'd1;
+      else outcome[i] = 2'd2;
+    end
+    return outcome;
+  endfunction
+
+  function automatic bit check_failed(input frame_t f);
+    outcomes_t outcome = sig_outcomes(f);
+    return cell_outcome(f) == 3'd2 || outcome[0] == 2'd2 || outcome[1] == 2'd2 ||
+           outcome[2] == 2'd2;
+  endfunction
+
+  // STT_STATUS as the register block stores it
+  function automatic logic [31:0] stt_status_bits(input frame_t f);
+    logic [31:0] v = '0;
+    outcomes_t outcome = sig_outcomes(f);
+    v[15:0]  = 16'(f.frame);
+    v[17:16] = outcome[0];
+    v[19:18] = outcome[1];
+    v[21:20] = outcome[2];
+    v[26:24] = cell_outcome(f);
+    v[27]    = f.generated;
+    v[28]    = check_failed(f);
+    return v;
+  endfunction
+
+  // Cube signatures of a frame's slot, from its number rather than from the
+  // random streams, so that the stimulus of the older steps stays as it was
+  function automatic logic [31:0] cube_signature(input int number, input int kind);
+    bit [63:0] x = 64'(number) * 64'h9E37_79B9_7F4A_7C15 + 64'(kind) * 64'hC2B2_AE3D_27D4_EB4F;
+    x ^= x >> 29;
+    x *= 64'hBF58_476D_1CE4_E5B9;
+    x ^= x >> 32;
+    return x[31:0];
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -483,6 +621,7 @@ module tb_pcw;
     m.total = 16'(f.total);
     m.drops = 16'(f.drops);
     m.vel_no_map = f.vel && f.vel_no_map;
+    m.tone_dropped = f.tone_dropped;
     meta_q.push_back(m);
   endtask
 
@@ -661,6 +800,18 @@ module tb_pcw;
     cfg.ctx[f.slot].dmle = f.dmle;
     cfg.ctx[f.slot].vel = f.vel;
     cfg.ctx[f.slot].vel_k = VEL_K_W'(f.vel_k_max);
+    cfg.ctx[f.slot].generated = f.generated;
+    cfg.ctx[f.slot].tone_add = f.tone_add;
+    cfg.ctx[f.slot].check_cell = f.check_cell;
+    cfg.ctx[f.slot].check_range = f.check_range;
+    cfg.ctx[f.slot].check_doppler = f.check_doppler;
+    cfg.ctx[f.slot].check_snr = f.check_snr;
+    cfg.ctx[f.slot].check_az = f.check_az;
+    cfg.ctx[f.slot].check_az_tol = f.check_az_tol;
+    cfg.ctx[f.slot].sig_enable = f.sig_enable;
+    for (int i = 0; i < 3; i++) cfg.ctx[f.slot].sig_expected[i] = f.sig_expected[i];
+    sig.rc_sig[f.slot] = f.rc_sig;
+    sig.dc_sig[f.slot] = f.dc_sig;
     angle_stage.frame = 16'(f.frame);
     angle_stage.slot = f.slot;
     angle_stage.aborted = f.aborted;
@@ -726,6 +877,21 @@ module tb_pcw;
     f.vel_no_map = f.vel && (aborted || no_map_pick < pct_no_map);
     for (int i = 0; i < count; i++)
       f.dets.push_back(random_det(f.ddm, f.sub_bands, f.vel, f.vel_k_max, f.vel_no_map));
+
+    // Tone off, with settings that a frame with the tone on would act on
+    f.generated = 0;
+    f.tone_add = 0;
+    f.check_cell = 1;
+    f.check_range = 8'(number);
+    f.check_doppler = 7'(number);
+    f.check_snr = '0;
+    f.check_az = '0;
+    f.check_az_tol = 8'hFF;
+    f.sig_enable = 3'b111;
+    f.rc_sig = cube_signature(number, 0);
+    f.dc_sig = cube_signature(number, 1);
+    for (int i = 0; i < 3; i++) f.sig_expected[i] = cube_signature(number, 2 + i);
+    f.tone_dropped = 0;
     return f;
   endfunction
 
@@ -735,6 +901,13 @@ module tb_pcw;
 
   longint tail_prev;
   bit     summary_rsp_prev;
+  bit     stt_prev;
+  int     stt_frame_prev;
+  int     stt_events = 0;
+  int     cov_stt_sig[3][4];
+  int     cov_stt_cell[5];
+  int     cov_stt_failed = 0;
+  int     cov_generated_records = 0;
   bit     error_rsp_prev;
   bit     fire_prev;
   int     coal_pending;
@@ -807,7 +980,7 @@ module tb_pcw;
           end
           if (ring_wr.req_valid || ring_wr.data_valid) fail("ring write issued in reset");
           if (evt.frame_done || evt.records_irq || evt.ring_write_error || evt.ring_full ||
-              angle_stage.done) begin
+              angle_stage.done || evt.stt_valid) begin
             fail("event output high in reset");
           end
           if (evt.ring_head !== '0) fail("RING_HEAD not cleared in reset");
@@ -820,6 +993,7 @@ module tb_pcw;
         coal_pending = 0;
         fire_prev = 0;
         summary_rsp_prev = 0;
+        stt_prev = 0;
         error_rsp_prev = 0;
         req_valid_prev = 0;
         data_valid_prev = 0;
@@ -830,6 +1004,7 @@ module tb_pcw;
         bit     rsp;
         bit     rsp_error;
         bit     rsp_summary;
+        int     rsp_index;
         bit     fire;
         int     threshold;
         longint size;
@@ -847,6 +1022,32 @@ module tb_pcw;
         if (evt.records_irq !== fire_prev)
           fail($sformatf("records_irq %0b, expected %0b", evt.records_irq, fire_prev));
         if (summary_rsp_prev) frames_done++;
+
+        // Self-test result with the frame-done pulse of a frame with the tone on
+        if (evt.stt_valid !== stt_prev) fail($sformatf("stt_valid %0b, expected %0b", evt.stt_valid,
+                                                       stt_prev));
+        if (stt_prev) begin
+          frame_t      f;
+          logic [31:0] status;
+          outcomes_t   outcome;
+          f = frames[stt_frame_prev];
+          status = stt_status_bits(f);
+          outcome = sig_outcomes(f);
+          if (32'(evt.stt_status) !== status) begin
+            fail($sformatf("frame %0d: STT status %08h, expected %08h", f.frame, evt.stt_status,
+                           status));
+          end
+          for (int i = 0; i < 3; i++) begin
+            if (evt.stt_sig[i] !== frame_signature(f, i)) begin
+              fail($sformatf("frame %0d: signature %0d is %08h, expected %08h", f.frame, i,
+                             evt.stt_sig[i], frame_signature(f, i)));
+            end
+            cov_stt_sig[i][outcome[i]]++;
+          end
+          cov_stt_cell[cell_outcome(f)]++;
+          cov_stt_failed += check_failed(f);
+          stt_events++;
+        end
 
         // A request that appears for entry k was issued in the cycle before
         if (ring_wr.req_valid && !req_valid_prev) begin
@@ -902,6 +1103,7 @@ module tb_pcw;
               cov_read_errors += e.data[57];
               cov_capped += e.data[59];
               cov_format_records += e.data[62];
+              cov_generated_records += e.data[224];
               if (frames[e.frame_index].ddm) begin
                 cov_ddm_records++;
                 cov_weak += e.data[63];
@@ -954,10 +1156,11 @@ module tb_pcw;
         rsp = ring_wr.rsp_valid;
         rsp_error = ring_wr.rsp_error;
         rsp_summary = 0;
+        rsp_index = 0;
         if (rsp) begin
           rsp_summary = rsp_summary_flags.pop_front();
-          if (rsp_error && !rsp_summary) failed_of_frame[rsp_frame[0]]++;
-          void'(rsp_frame.pop_front());
+          rsp_index = rsp_frame.pop_front();
+          if (rsp_error && !rsp_summary) failed_of_frame[rsp_index]++;
           responses++;
         end
 
@@ -978,6 +1181,8 @@ module tb_pcw;
 
         fire_prev = fire;
         summary_rsp_prev = rsp && rsp_summary;
+        stt_prev = rsp && rsp_summary && tone_on(frames[rsp_index]);
+        stt_frame_prev = rsp_index;
         error_rsp_prev = rsp && rsp_error;
 
         outstanding = data_seen - responses;
@@ -1112,6 +1317,215 @@ module tb_pcw;
     end
   endtask
 
+  // A frame with the tone on, whose tone cell and expected cube signatures
+  // are set, and whose records signature is expected once its records are in
+  function automatic frame_t tone_frame(input int number, input bit generated, input bit aborted);
+    frame_t f;
+    f = make_frame(number, 0, aborted);
+    f.ddm = 0;
+    f.vel = 0;
+    f.vel_no_map = 0;
+    f.generated = generated;
+    f.tone_add = !generated;
+    f.check_cell = 1;
+    f.check_range = 8'd40;
+    f.check_doppler = 7'd100;
+    f.check_snr = 9'd160;
+    f.check_az = 8'd128;
+    f.check_az_tol = 8'd3;
+    f.sig_enable = 3'b111;
+    f.sig_expected[0] = f.rc_sig;
+    f.sig_expected[1] = f.dc_sig;
+    return f;
+  endfunction
+
+  function automatic frame_t tone_ready(input frame_t f);
+    f.total = f.dets.size() + f.drops;
+    f.sig_expected[2] = records_signature(f);
+    return f;
+  endfunction
+
+  // A detection at the tone cell, off the expected azimuth and SNR by the offsets
+  function automatic det_t cell_det(input frame_t f, input int az_offset, input int snr_offset);
+    det_t d;
+    d = random_det(0, f.sub_bands);
+    d.range_bin = f.check_range;
+    d.doppler = f.check_doppler;
+    d.read_error = 0;
+    d.format_error = 0;
+    d.requested = 0;
+    d.capped = 0;
+    d.index = 8'(int'(f.check_az) + az_offset);
+    d.beam_snr = 9'(int'(f.check_snr) + snr_offset);
+    return d;
+  endfunction
+
+  // Detections that miss the check by one condition each
+  task automatic push_near_misses(inout frame_t f);
+    det_t d;
+    d = cell_det(f, 0, 0);
+    d.range_bin = f.check_range + 8'd1;
+    f.dets.push_back(d);
+    d = cell_det(f, 0, 0);
+    d.doppler = f.check_doppler - 7'd1;
+    f.dets.push_back(d);
+    d = cell_det(f, 0, 0);
+    d.read_error = 1;
+    f.dets.push_back(d);
+    d = cell_det(f, 0, 0);
+    d.read_error = 1;
+    d.format_error = 1;
+    f.dets.push_back(d);
+    f.dets.push_back(cell_det(f, 0, -1));
+    f.dets.push_back(cell_det(f, int'(f.check_az_tol) + 1, 0));
+    f.dets.push_back(cell_det(f, -int'(f.check_az_tol) - 1, 0));
+  endtask
+
+  task automatic run_tone_frame(input frame_t f);
+    run_frame(tone_ready(f));
+    frame_number++;
+  endtask
+
+  // Frames with the tone on: the generated flag, the records signature, and
+  // every outcome of the signature compares and the tone-cell check
+  task automatic self_test_steps();
+    frame_t f;
+    det_t   d;
+
+    $display("-- self-test: a generated frame whose checks all pass");
+    f = tone_frame(frame_number, 1, 0);
+    repeat (10) f.dets.push_back(random_det(0, f.sub_bands));
+    f.dets.insert(4, cell_det(f, 0, 0));
+    run_tone_frame(f);
+
+    $display("-- self-test: failed signature compares, and the cell passed at its limits");
+    f = tone_frame(frame_number, 0, 0);
+    repeat (6) f.dets.push_back(random_det(0, f.sub_bands));
+    f.dets.push_back(cell_det(f, int'(f.check_az_tol), 0));
+    f.sig_enable = 3'b101;
+    f = tone_ready(f);
+    f.sig_expected[2] ^= 32'h0001_0000;
+    run_frame(f);
+    frame_number++;
+    f = tone_frame(frame_number, 1, 0);
+    f.dets.push_back(cell_det(f, -int'(f.check_az_tol), 0));
+    repeat (6) f.dets.push_back(random_det(0, f.sub_bands));
+    f.sig_expected[0] ^= 32'h8000_0000;
+    f.sig_expected[1] ^= 32'h0000_0001;
+    run_tone_frame(f);
+
+    $display("-- self-test: records that miss the tone cell, without and with a dropped tone cell");
+    f = tone_frame(frame_number, 1, 0);
+    push_near_misses(f);
+    run_tone_frame(f);
+    f = tone_frame(frame_number, 0, 0);
+    push_near_misses(f);
+    f.tone_dropped = 1;
+    run_tone_frame(f);
+
+    $display("-- self-test: a passing record wins over a dropped tone cell");
+    f = tone_frame(frame_number, 1, 0);
+    push_near_misses(f);
+    f.dets.push_back(cell_det(f, 1, 3));
+    f.tone_dropped = 1;
+    run_tone_frame(f);
+
+    $display("-- self-test: a two-target record at the cell is judged by its first index");
+    f = tone_frame(frame_number, 0, 0);
+    d = cell_det(f, 40, 0);
+    d.requested = 1;
+    d.two = 1;
+    d.index_a = f.check_az;
+    f.dets.push_back(d);
+    run_tone_frame(f);
+    f = tone_frame(frame_number, 0, 0);
+    d = cell_det(f, 0, 0);
+    d.requested = 1;
+    d.two = 1;
+    d.index_a = f.check_az + 8'd40;
+    f.dets.push_back(d);
+    run_tone_frame(f);
+
+    $display("-- self-test: azimuth limits near 0 and 255 without wrapping");
+    for (int k = 0; k < 4; k++) begin
+      f = tone_frame(frame_number, k[0], 0);
+      f.check_az = (k < 2) ? 8'd3 : 8'd250;
+      f.check_az_tol = 8'd10;
+      d = cell_det(f, 0, 0);
+      d.index = (k < 2) ? 8'd250 : 8'd5;
+      f.dets.push_back(d);
+      if (k[0]) begin
+        d = cell_det(f, 0, 0);
+        d.index = (k < 2) ? 8'd0 : 8'd255;
+        f.dets.push_back(d);
+      end
+      run_tone_frame(f);
+    end
+
+    $display("-- self-test: aborted frames");
+    f = tone_frame(frame_number, 1, 1);
+    run_tone_frame(f);
+    f = tone_frame(frame_number, 0, 1);
+    f.dets.push_back(cell_det(f, 0, 0));
+    f.sig_enable = 3'b010;
+    run_tone_frame(f);
+    f = tone_frame(frame_number, 1, 0);
+    f.fstat.aborted = 1;
+    f.sig_enable = 3'b100;
+    run_tone_frame(f);
+
+    $display("-- self-test: checks off with the tone on, and a frame with the tone off");
+    f = tone_frame(frame_number, 0, 0);
+    f.check_cell = 0;
+    f.sig_enable = 3'b000;
+    f.dets.push_back(cell_det(f, 0, 0));
+    f.dets.push_back(random_det(0, f.sub_bands));
+    run_tone_frame(f);
+    f = tone_frame(frame_number, 0, 0);
+    f.tone_add = 0;
+    f.dets.push_back(cell_det(f, 0, 0));
+    f = tone_ready(f);
+    f.sig_expected[0] ^= 32'h1;
+    run_frame(f);
+    frame_number++;
+
+    $display("-- self-test: a generated frame without records");
+    f = tone_frame(frame_number, 1, 0);
+    run_tone_frame(f);
+
+    $display("-- self-test: random settings, outcomes and backpressure");
+    for (int n = 0; n < 16; n++) begin
+      int unsigned pick;
+      int unsigned count;
+      int unsigned place;
+      int unsigned az_pick;
+      int unsigned snr_pick;
+      int unsigned flip_bit;
+      pick = $urandom;
+      count = $urandom_range(20, 0);
+      place = $urandom_range(count, 0);
+      az_pick = $urandom_range(8, 0);
+      snr_pick = $urandom_range(5, 0);
+      flip_bit = $urandom_range(31, 0);
+      f = tone_frame(frame_number, pick[0], pick[3:1] == 0);
+      f.tone_add = !f.generated && (pick[4] || pick[5]);
+      f.check_cell = pick[6] || pick[7];
+      f.sig_enable = pick[10:8];
+      f.tone_dropped = pick[11];
+      f.check_az_tol = 8'(pick[14:12]);
+      if (!f.aborted) begin
+        repeat (count) f.dets.push_back(random_det(0, f.sub_bands));
+        if (pick[15]) f.dets.insert(place, cell_det(f, int'(az_pick) - 4, int'(snr_pick) - 1));
+      end
+      f = tone_ready(f);
+      for (int i = 0; i < 3; i++) begin
+        if (pick[16+i]) f.sig_expected[i] ^= 32'h1 << flip_bit;
+      end
+      run_frame(f);
+      frame_number++;
+    end
+  endtask
+
   task automatic wait_drained();
     int waited = 0;
     while ((expected.size() > 0 || data_seen != responses) && waited < 100000) begin
@@ -1128,6 +1542,7 @@ module tb_pcw;
     void'($value$plusargs("seed=%d", seed));
     process::self().srandom(stream_seed(0));
     $display("tb_pcw: seed %0d", seed);
+    if (!crc_reference_ok()) fail("CRC reference does not give the check value");
 
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -1396,6 +1811,8 @@ module tb_pcw;
     pct_vel = 50;
     run_frames(10, 16, 20);
 
+    self_test_steps();
+
     $display("-- TDM and DDM frames mixed, with aborts, read errors and backpressure");
     pct_ddm = 50;
     pct_dmle = 50;
@@ -1509,6 +1926,23 @@ module tb_pcw;
     $display(
       "coverage: velocity summaries %0d, without a kept map %0d, aborted %0d, with resolved records %0d",
       cov_vel_summaries, cov_vel_no_map, cov_vel_aborted, cov_vel_counted);
+    $display("coverage: self-test events %0d, with a failed check %0d, generated records %0d",
+             stt_events, cov_stt_failed, cov_generated_records);
+    $display(
+      "coverage: signature outcomes off, passed, failed, not made: RC %0d %0d %0d %0d, DC %0d %0d %0d %0d, records %0d %0d %0d %0d",
+      cov_stt_sig[0][0], cov_stt_sig[0][1], cov_stt_sig[0][2], cov_stt_sig[0][3],
+      cov_stt_sig[1][0], cov_stt_sig[1][1], cov_stt_sig[1][2], cov_stt_sig[1][3],
+      cov_stt_sig[2][0], cov_stt_sig[2][1], cov_stt_sig[2][2], cov_stt_sig[2][3]);
+    $display(
+      "coverage: cell outcomes off %0d, passed %0d, failed %0d, aborted %0d, dropped %0d",
+      cov_stt_cell[0], cov_stt_cell[1], cov_stt_cell[2], cov_stt_cell[3], cov_stt_cell[4]);
+    foreach (cov_stt_sig[i, k]) begin
+      if (cov_stt_sig[i][k] == 0) fail($sformatf("signature %0d: outcome %0d not reached", i, k));
+    end
+    foreach (cov_stt_cell[k]) begin
+      if (cov_stt_cell[k] == 0) fail($sformatf("cell check: outcome %0d not reached", k));
+    end
+    if (cov_stt_failed == 0 || cov_generated_records == 0) fail("a self-test case was not reached");
     if (cov_pairs == 0 || cov_edges == 0 || cov_read_errors == 0 || cov_capped == 0 ||
         cov_aborted == 0 || cov_failed == 0 || cov_drops == 0 || cov_format_records == 0 ||
         cov_format_from_records == 0 || cov_format_from_fstat == 0 || cov_ddm_records == 0 ||
