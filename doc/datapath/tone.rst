@@ -119,8 +119,9 @@ bytes. A signature over no beats is 0.
      - every record of the frame as it is written to the ring, in ring order, with bits 28:0 (frame and seq) taken as zero; the summary is not included
 
 A write is covered whether or not its response is an error, and whether or not
-the memory engine refused it. An aborted frame's signatures cover what it wrote
-before the abort.
+the memory engine refused it, and a record whether or not its ring write
+fails. An aborted frame's signatures cover what it wrote before the abort. A
+frame is aborted for these checks when its summary has flag 0 set.
 
 Tone-cell check
 ~~~~~~~~~~~~~~~
