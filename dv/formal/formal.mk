@@ -8,7 +8,8 @@ FORMAL_SMALL_PKG := $(FORMAL_BUILD)/small/mrs_pkg.sv
 FORMAL_JOBS := fifo:depth1 fifo:depth3 fifo:depth4 fifo:depth16 \
                div:n8_d4_q4 div:n10_d6_q4 div:n6_d6_q6 \
                snap:full guard:prove ring:prove select:prove cfar:bmc bfp:prove \
-               pick:m4 row:prove esched:prove counter:prove counter:bmc vel:prove
+               pick:m4 row:prove esched:prove counter:prove counter:bmc vel:prove \
+               own:small own:full
 
 # Jobs at once, and seconds before a job fails. A prove job runs its base case
 # and induction step side by side, so it can take two cores
@@ -17,7 +18,7 @@ FORMAL_TIMEOUT  ?= 900
 
 # Measured jobs, longest first. Jobs not in the list start first
 FORMAL_LONGEST := bfp:prove pick:m4 select:prove cfar:bmc ring:prove snap:full row:prove \
-                  esched:prove div:n6_d6_q6 guard:prove div:n10_d6_q4 div:n8_d4_q4 \
+                  esched:prove div:n6_d6_q6 guard:prove div:n10_d6_q4 own:full own:small div:n8_d4_q4 \
                   fifo:depth16 fifo:depth4 fifo:depth3 fifo:depth1 counter:prove counter:bmc vel:prove
 FORMAL_ORDER   := $(filter-out $(FORMAL_LONGEST),$(FORMAL_JOBS)) $(filter $(FORMAL_JOBS),$(FORMAL_LONGEST))
 
