@@ -92,7 +92,7 @@ equiv:
 
 # Formal properties as concurrent SVA in Poppy, over the proof harnesses with
 # random stimulus. The CFAR harnesses need the reduced package of the proofs.
-FORMAL_SIM := fifo div snap select cfar guard ring bfp pick row esched vel
+FORMAL_SIM := fifo div snap select cfar guard ring bfp pick row esched vel own
 
 .PHONY: formal-sim
 
