@@ -59,6 +59,7 @@ bind mrs_pcw mrs_pcw_chk u_pcw_chk (
   .frame_generated  (cfg.ctx[slot_q].generated),
   .rec_clear        (rec_clear),
   .record_issue     (record_issue),
+  .cell_valid       (cell_valid_q),
   .issued_generated (issued.generated),
   .record_generated (record.generated),
   .summary_tone     (summary.tone),

@@ -44,6 +44,7 @@ module mrs_pcw_chk
   input logic                               frame_generated,
   input logic                               rec_clear,
   input logic                               record_issue,
+  input logic                               cell_valid,
   input logic                               issued_generated,
   input logic                               record_generated,
   input logic                               summary_tone,
@@ -148,7 +149,8 @@ module mrs_pcw_chk
                                (frame_tone || ((int'(meta_vel.k) <= int'(frame_vel_k)) &&
                                                (int'(meta_vel.k) >= -int'(frame_vel_k)))));
 
-  // An aborted frame never has a usable kept map, and a frame without one resolves nothing
+  // An aborted frame never has a usable kept map, and a frame without one resolves
+  // nothing but the tone cell of a frame with the tone on
   always_ff @(posedge clk) begin
     if (!rst_n || start) begin
       vel_seen_q <= 1'b0;
@@ -188,7 +190,7 @@ module mrs_pcw_chk
   a_vel_summary_count :
   assert property (@(posedge clk) disable iff (!rst_n)
     summary_taken |-> (summary_resolved <= summary_records) &&
-                      (!summary_no_map || (summary_resolved == '0)));
+                      (!summary_no_map || (summary_resolved <= SEQ_W'(frame_tone))));
 
   // The records signature restarts at every frame start and is read once per
   // frame, after the last record has gone through it
@@ -207,6 +209,10 @@ module mrs_pcw_chk
   a_rec_sig_settled :
   assert property (@(posedge clk) disable iff (!rst_n)
     summary_taken |-> !$past(record_issue) && !$past(record_issue, 2));
+
+  // The tone-cell check judges issued records only
+  a_cell_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) cell_valid |-> $past(record_issue));
 
   // Every record of a generated frame carries the flag, and no other record does
   a_generated_record :
