@@ -43,7 +43,7 @@ std::string describe_entry(const uint32_t *words) {
                   "record frame %u seq %u range %u doppler %u count %u flags 0x%02x az %u frac %d "
                   "az2 %u el %u el_frac %d beam_snr %u cfar_snr %u noise 0x%04x "
                   "doppler_full %d rotation %u ddm_exp %d el_count %u el_edge %u el_index %u "
-                  "el_dml_frac %d el_index2 %u vel_resolved %u vel_weak %u",
+                  "el_dml_frac %d el_index2 %u vel_resolved %u vel_weak %u generated %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 39, 32),
                   entry_field(words, 46, 40), entry_field(words, 49, 48), entry_field(words, 63, 56),
                   entry_field(words, 71, 64), int8_t(entry_field(words, 79, 72)),
@@ -54,18 +54,21 @@ std::string describe_entry(const uint32_t *words) {
                   signed_field(words, 188, 184), entry_field(words, 193, 192),
                   entry_field(words, 194, 194), entry_field(words, 205, 200),
                   signed_field(words, 215, 208), entry_field(words, 221, 216),
-                  entry_field(words, 222, 222), entry_field(words, 223, 223));
+                  entry_field(words, 222, 222), entry_field(words, 223, 223),
+                  entry_field(words, 224, 224));
   } else if (kind == 2) {
     std::snprintf(text, sizeof text,
                   "summary frame %u seq %u records %u total %u drops %u failed %u requests %u "
                   "flags 0x%04x range_sat %u doppler_sat %u read_errors %u el_pairs %u "
-                  "vel_resolved %u",
+                  "vel_resolved %u sig_rc %u sig_dc %u sig_rec %u cell_check %u",
                   entry_field(words, 15, 0), entry_field(words, 28, 16), entry_field(words, 44, 32),
                   entry_field(words, 63, 48), entry_field(words, 79, 64), entry_field(words, 95, 80),
-                  entry_field(words, 108, 96), entry_field(words, 124, 112),
+                  entry_field(words, 108, 96), entry_field(words, 127, 112),
                   entry_field(words, 143, 128), entry_field(words, 159, 144),
                   entry_field(words, 175, 160), entry_field(words, 188, 176),
-                  entry_field(words, 204, 192));
+                  entry_field(words, 204, 192), entry_field(words, 209, 208),
+                  entry_field(words, 211, 210), entry_field(words, 213, 212),
+                  entry_field(words, 218, 216));
   } else {
     std::snprintf(text, sizeof text, "entry of kind %u: %08x %08x %08x %08x %08x %08x", kind,
                   words[0], words[1], words[2], words[3], words[4], words[5]);
@@ -222,6 +225,9 @@ Testbench::Testbench(int argc, char **argv, uint64_t seed, const Settings &setti
   context_->randReset(2);
   context_->randSeed(static_cast<int>(seed & 0x7FFFFFFF));
   context_->commandArgs(argc, argv);
+  for (int k = 1; k < argc; k++)
+    if (std::strncmp(argv[k], "+stt_check=", 11) == 0)
+      settings_.selftest_check = argv[k][11] != '0';
   top_.reset(new Vmrs_top(context_.get()));
   model_ = mrs_model_new();
   top_->clk = 0;
@@ -265,12 +271,15 @@ void Testbench::note_fields(const uint32_t *words, const uint32_t *expected) {
       {"doppler_full", 171, 160}, {"rotation", 179, 176}, {"ddm_exp", 188, 184},
       {"el_count", 193, 192}, {"el_edge", 194, 194}, {"el_index", 205, 200},
       {"el_dml_frac", 215, 208}, {"el_index2", 221, 216}, {"vel_resolved", 222, 222},
-      {"vel_weak", 223, 223}};
+      {"vel_weak", 223, 223}, {"generated", 224, 224}};
   static const Field summary[] = {
       {"frame/seq", 28, 0},  {"records", 44, 32},  {"total", 63, 48},      {"drops", 79, 64},
       {"failed_writes", 95, 80}, {"requests", 108, 96}, {"flags", 124, 112},
       {"range_sat", 143, 128}, {"doppler_sat", 159, 144}, {"read_errors", 175, 160},
-      {"el_pairs", 188, 176}, {"vel_resolved", 204, 192}};
+      {"el_pairs", 188, 176}, {"vel_resolved", 204, 192}, {"flags.tone", 125, 125},
+      {"flags.generated", 126, 126}, {"flags.selftest_failed", 127, 127},
+      {"sig_rc", 209, 208}, {"sig_dc", 211, 210}, {"sig_rec", 213, 212},
+      {"cell_check", 218, 216}};
   const bool is_record = (expected[0] >> 30) == 1;
   const Field *fields = is_record ? record : summary;
   const size_t count = is_record ? sizeof record / sizeof record[0] : sizeof summary / sizeof summary[0];
@@ -704,9 +713,17 @@ void Testbench::sample() {
       }
     }
     if (pwrite_ && (paddr_ & 0xFFFC) == MRS_REG_IRQ_ENABLE && !apb_slverr_)
-      irq_enable_ = pwdata_ & 0x1F;
+      irq_enable_ = pwdata_ & 0x3F;
   };
   if (apb_done && !late_commit) finish_apb();
+
+  // Cycles in which the stream is held back
+  if (stream_valid_ && !top_->s_axis_tready) {
+    stall_cycles_++;
+    longest_stall_ = std::max(longest_stall_, ++stall_run_);
+  } else {
+    stall_run_ = 0;
+  }
 
   // Stream beat
   if (beat_done) {
@@ -890,6 +907,7 @@ void Testbench::complete_writes() {
     if (!zero_strobes && !burst.old_epoch) {
       memory_writes_after_reset++;
       count_exponents(burst.addr, burst.id, data.data(), beats);
+      cover_write(burst.id, burst.addr, data.data(), bytes);
     }
 
     // A failed ring write is checked here, since memory will not hold it
@@ -929,9 +947,19 @@ void Testbench::ring_write_done(const Response &response) {
     const uint32_t frame = words[0] & 0xFFFF;
     mrs_model_frame_done(model_, frame);
     frames_done_++;
+    done_frames_.insert(frame);
     last_summary_time = time_;
-    std::printf("  frame %u done at cycle %" PRIu64 " (%u records)\n", frame, time_,
-                (words[0] >> 16) & 0x1FFF);
+    uint32_t info[4] = {0, 0, 0, 0};
+    mrs_model_frame_info(model_, frame, info);
+    std::printf("  frame %u done at cycle %" PRIu64 " (%u records%s)\n", frame, time_,
+                (words[0] >> 16) & 0x1FFF,
+                info[0] ? ", generated" : (info[2] ? ", tone on" : ""));
+    if (info[2] && settings_.selftest_check) {
+      compare_signatures(frame);
+      stt_check_due_ = true;
+      stt_due_time_ = time_;
+    }
+    write_signatures_.erase(frame);
     if (settings_.cube_check) check_cubes(frame);
     if (on_frame_done) on_frame_done(frame);
   }
@@ -971,6 +999,9 @@ void Testbench::reset_begin(bool axi_too, bool block_too) {
 void Testbench::reset_model() {
   epoch_contexts_ = recent_contexts();
   mrs_model_reset(model_);
+  done_frames_.clear();
+  write_signatures_.clear();
+  stt_check_due_ = false;
   commit_seen = false;
   irq_enable_ = 0;
   ring_tail_register_ = 0;
@@ -1111,11 +1142,21 @@ void Testbench::queue_beats(const std::vector<Beat> &beats) {
 
 // Running with the ring consumer
 
+// Consumer and self-test checks that run between the cycles of a wait
+void Testbench::between_cycles() {
+  if (in_consume_) return;
+  if (time_ >= next_consume_) consume();
+  if (stt_check_due_ && time_ >= stt_due_time_ + 4 && rst_n_ && axi_rst_n_ && !in_reset_) {
+    stt_check_due_ = false;
+    check_selftest_registers();
+  }
+}
+
 void Testbench::run(uint64_t cycles) {
   const uint64_t end = time_ + cycles;
   while (time_ < end) {
     cycle();
-    if (!in_consume_ && time_ >= next_consume_) consume();
+    between_cycles();
   }
 }
 
@@ -1127,9 +1168,105 @@ bool Testbench::run_until(const std::function<bool()> &done, uint64_t limit, con
       return false;
     }
     cycle();
-    if (!in_consume_ && time_ >= next_consume_) consume();
+    between_cycles();
   }
   return true;
+}
+
+// Injected-tone self-test
+
+// Frame whose cube buffer holds a write: the newest frame of the buffer's slot that
+// the model admitted, since a slot takes its next frame only once the last is done
+int64_t Testbench::cube_frame(uint64_t addr, bool range_cube) const {
+  const uint32_t count = mrs_model_frame_count(model_);
+  for (uint32_t back = 1; back <= 2 && back <= count; back++) {
+    const uint32_t frame = count - back;
+    uint32_t cfg[MRS_CFG_WORDS];
+    if (!mrs_model_frame_config(model_, frame, cfg)) continue;
+    const int lo = range_cube ? (frame & 1 ? MRS_CFG_RC_BASE1_LO : MRS_CFG_RC_BASE0_LO)
+                              : (frame & 1 ? MRS_CFG_DC_BASE1_LO : MRS_CFG_DC_BASE0_LO);
+    const uint64_t base = (uint64_t(cfg[lo + 1] & 0xFF) << 32) | (cfg[lo] & 0xFFFFF000u);
+    if (addr >= base && addr < base + MRS_CUBE_BYTES) return frame & 0xFFFF;
+  }
+  return -1;
+}
+
+// Signatures of the cube units and records as they leave the port, in the order of
+// their write addresses, which is each client's request order
+void Testbench::cover_write(uint32_t id, uint64_t addr, const uint8_t *data, uint64_t bytes) {
+  if (id == 0 || id == 2) {
+    const int64_t frame = cube_frame(addr, id == 0);
+    if (frame < 0) return;
+    uint32_t &signature = write_signatures_[static_cast<uint32_t>(frame)][id == 0 ? 0 : 1];
+    signature = mrs_crc32(signature, data, bytes);
+  } else if (id == kRingId && bytes == 32) {
+    uint32_t words[MRS_ENTRY_WORDS];
+    std::memcpy(words, data, 32);
+    if ((words[0] >> 30) != 1) return;
+    const uint32_t frame = words[0] & 0xFFFF;
+    words[0] &= ~0x1FFFFFFFu;
+    uint32_t &signature = write_signatures_[frame][2];
+    signature = mrs_crc32(signature, reinterpret_cast<const uint8_t *>(words), 32);
+  }
+}
+
+// Signatures of the writes seen at the port against the model's
+void Testbench::compare_signatures(uint32_t frame) {
+  uint32_t expected[3];
+  if (!mrs_model_frame_signatures(model_, frame, expected)) {
+    fail("frame " + std::to_string(frame) + " done, model has no signatures");
+    return;
+  }
+  static const char *const kNames[3] = {"range-cube", "Doppler-cube", "records"};
+  const std::array<uint32_t, 3> seen = write_signatures_[frame];
+  for (int n = 0; n < 3; n++) {
+    if (seen[n] == expected[n]) continue;
+    char text[160];
+    std::snprintf(text, sizeof text,
+                  "frame %u %s writes at the port give signature 0x%08x, model 0x%08x", frame,
+                  kNames[n], seen[n], expected[n]);
+    fail(text);
+  }
+}
+
+void Testbench::request_selftest(int expect_err) {
+  const uint32_t hold = mrs_model_register(model_, MRS_REG_CTRL) & (1u << MRS_CTRL_ANGLE_HOLD);
+  std::printf("self-test request at cycle %" PRIu64 ", %u frames admitted\n", time_,
+              mrs_model_frame_count(model_));
+  apb_write(MRS_REG_CTRL, (1u << MRS_CTRL_SELFTEST) | hold, expect_err);
+}
+
+bool Testbench::frame_generated(uint32_t frame) const {
+  uint32_t info[4] = {0, 0, 0, 0};
+  return mrs_model_frame_info(model_, frame, info) && info[0];
+}
+
+bool Testbench::wait_frame_done(uint32_t frame, uint64_t limit) {
+  const std::string what = "the summary of frame " + std::to_string(frame);
+  return run_until([&] { return frame_done_seen(frame); }, limit, what.c_str());
+}
+
+bool Testbench::wait_admitted(uint32_t count, uint64_t limit) {
+  const std::string what = std::to_string(count) + " frames admitted";
+  return run_until([&] { return mrs_model_frame_count(model_) >= count; }, limit, what.c_str());
+}
+
+// STT registers and the SELFTEST interrupt bit against the model
+void Testbench::check_selftest_registers() {
+  const uint32_t status = apb_read_checked(MRS_REG_STT_STATUS);
+  const uint32_t rc = apb_read_checked(MRS_REG_STT_SIG_RC);
+  const uint32_t dc = apb_read_checked(MRS_REG_STT_SIG_DC);
+  const uint32_t rec = apb_read_checked(MRS_REG_STT_SIG_REC);
+  const uint32_t irq = apb_read(MRS_REG_IRQ_STATUS, 0);
+  const uint32_t bit = 1u << MRS_IRQ_SELFTEST;
+  if ((irq & bit) != (apb_model_rdata_ & bit)) {
+    char text[160];
+    std::snprintf(text, sizeof text, "IRQ_STATUS.SELFTEST %u, model %u",
+                  (irq >> MRS_IRQ_SELFTEST) & 1, (apb_model_rdata_ >> MRS_IRQ_SELFTEST) & 1);
+    fail(text);
+  }
+  std::printf("  self-test of frame %u: STT_STATUS 0x%08x, signatures 0x%08x 0x%08x 0x%08x\n",
+              status & 0xFFFF, status, rc, dc, rec);
 }
 
 bool Testbench::ring_idle() const {

@@ -10,6 +10,7 @@
 #include <map>
 #include <memory>
 #include <random>
+#include <set>
 #include <string>
 #include <unordered_map>
 #include <vector>
@@ -108,6 +109,7 @@ struct Settings {
   uint64_t progress = 0;
   bool cube_check = false;
   bool random_fill = false;
+  bool selftest_check = true;  // STT registers after each frame with the tone on (+stt_check)
 };
 
 class Testbench {
@@ -142,6 +144,16 @@ class Testbench {
   void clear_stream() { stream_queue_.clear(); }
   bool stream_idle() const { return stream_queue_.empty() && !stream_valid_; }
   uint64_t beats_accepted() const { return beats_accepted_; }
+  uint64_t stream_stall_cycles() const { return stall_cycles_; }
+  uint64_t longest_stream_stall() const { return longest_stall_; }
+
+  // Injected-tone self-test
+  void request_selftest(int expect_err = 0);
+  bool frame_generated(uint32_t frame) const;
+  bool frame_done_seen(uint32_t frame) const { return done_frames_.count(frame & 0xFFFF) != 0; }
+  bool wait_frame_done(uint32_t frame, uint64_t limit);
+  bool wait_admitted(uint32_t count, uint64_t limit);
+  void check_selftest_registers();
 
   // Memory
   void add_region(uint64_t lo, uint64_t hi, uint32_t kind, uint32_t resp = 2);
@@ -225,6 +237,9 @@ class Testbench {
   std::vector<std::array<uint32_t, MRS_CFG_WORDS>> buffer_contexts(uint64_t addr) const;
   void count_exponents(uint64_t addr, uint32_t id, const uint8_t *data, uint32_t beats);
   void corrupt_beats(uint64_t addr, uint8_t *data, uint32_t beats) const;
+  int64_t cube_frame(uint64_t addr, bool range_cube) const;
+  void cover_write(uint32_t id, uint64_t addr, const uint8_t *data, uint64_t bytes);
+  void compare_signatures(uint32_t frame);
   void accept_aw();
   void accept_w();
   void accept_ar();
@@ -237,6 +252,7 @@ class Testbench {
                     uint32_t &rdata);
   void apply_apb();
   void progress() { last_progress_ = time_; }
+  void between_cycles();
 
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vmrs_top> top_;
@@ -258,6 +274,7 @@ class Testbench {
   bool stream_valid_ = false;
   Beat stream_beat_{};
   uint64_t beats_accepted_ = 0;
+  uint64_t stall_cycles_ = 0, stall_run_ = 0, longest_stall_ = 0;
 
   // APB
   bool apb_active_ = false;
@@ -308,6 +325,14 @@ class Testbench {
   std::vector<Entry> entries_;
   bool in_consume_ = false;
   uint64_t next_consume_ = 0;
+
+  // Frames whose summary response came since the reset, and the self-test check due
+  std::set<uint32_t> done_frames_;
+  bool stt_check_due_ = false;
+  uint64_t stt_due_time_ = 0;
+
+  // Signatures of the writes seen at the port, by frame: range cube, Doppler cube, records
+  std::map<uint32_t, std::array<uint32_t, 3>> write_signatures_;
 };
 
 }  // namespace mrs_tb

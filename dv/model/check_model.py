@@ -6,6 +6,7 @@ import ctypes
 import json
 import os
 import sys
+import zlib
 
 import numpy as np
 
@@ -2216,11 +2217,687 @@ def check_ddm_reference(lib, case, trials):
           % (counts["channels"], total, worst_ratio, np.sqrt(squares / max(parts, 1))))
 
 
+# Injected-tone self-test
+
+TONE_BASE = 0x184
+TONE_WORDS = 10
+TONE_CTRL, TONE_ALPHA, TONE_BETA, TONE_SEED, CHECK_CELL, CHECK_ANGLE, SIG_CTRL = range(7)
+SIG_EXPECT = 7
+STT_STATUS, STT_SIG = 0x0C0, (0x0C4, 0x0C8, 0x0CC)
+REG_CTRL, REG_STATUS, REG_IRQ_STATUS, REG_FRAME_NEXT = 0x004, 0x008, 0x00C, 0x018
+REG_CNT_FRAMES, REG_CNT_LINES = 0x080, 0x094
+IRQ_SELFTEST = 1 << 5
+TONE_SPEC = {"n_tx": 2, "n_loop": 32, "n_samp": 32, "n_range": 16, "recip_ns": 0,
+             "range_shift": 0xF8, "doppler_shift": 0x20, "cfar_ctrl": 0x12083330,
+             "cfar_scale": 0x0180, "dml_tau_noise": 1026}
+TONE_RANGE, TONE_DOPPLER, TONE_AZ = 5, 10, 90
+QUARTER_WAVE = np.floor(np.sin(np.pi * np.arange(257) / 512) * 65536 + 0.5).astype(np.int64)
+
+
+def load_selftest(lib):
+    vp, u32, u64 = ctypes.c_void_p, ctypes.c_uint32, ctypes.c_uint64
+    lib.mrs_crc32.argtypes = [u32, ctypes.c_char_p, u64]
+    lib.mrs_crc32.restype = u32
+    lib.mrs_tone_samples.argtypes = [u32, u32, u32, ctypes.c_int16, ctypes.c_int16, u32, u32,
+                                     I16, I16]
+    lib.mrs_tone_noise.argtypes = [u32, u32, u32, I16]
+    lib.mrs_tone_cell_match.argtypes = [U32, u32, u32]
+    lib.mrs_table_words.argtypes = [u32]
+    lib.mrs_table_words.restype = u32
+    lib.mrs_model_frame_count.argtypes = [vp]
+    lib.mrs_model_frame_count.restype = u32
+    lib.mrs_model_frame_info.argtypes = [vp, u32, U32]
+    lib.mrs_model_frame_tone_config.argtypes = [vp, u32, U32]
+    lib.mrs_model_frame_signatures.argtypes = [vp, u32, U32]
+    lib.mrs_model_keep_writes.argtypes = [vp, ctypes.c_int]
+    lib.mrs_model_frame_writes.argtypes = [vp, u32, u32, ctypes.c_char_p, u64]
+    lib.mrs_model_frame_writes.restype = u64
+    lib.mrs_model_selftest_pending.argtypes = [vp]
+    lib.mrs_model_reset.argtypes = [vp]
+    lib.mrs_model_protect_range.argtypes = [vp, u64, u64]
+    lib.mrs_model_vel_tag.argtypes = [vp, ctypes.POINTER(u32), ctypes.POINTER(u32)]
+
+
+def tone_cos_sin(theta):
+    """cos and sin of 2 pi theta / 2^24 with 16 fraction bits, from the quarter-wave table"""
+    theta = np.asarray(theta, np.int64) & 0xFFFFFF
+    quad = theta >> 22
+    alpha = theta & 0x3FFFFF
+    k = (alpha + (1 << 13)) >> 14
+    f = alpha - (k << 14)
+    beta = (f * 51472 + (1 << 18)) >> 19
+    sn = QUARTER_WAVE[k] + ((beta * QUARTER_WAVE[256 - k] + (1 << 17)) >> 18)
+    cs = QUARTER_WAVE[256 - k] - ((beta * QUARTER_WAVE[k] + (1 << 17)) >> 18)
+    cosine = np.select([quad == 0, quad == 1, quad == 2], [cs, -sn, -cs], sn)
+    sine = np.select([quad == 0, quad == 1, quad == 2], [sn, cs, -sn], -cs)
+    return cosine, sine
+
+
+def sat16(value):
+    return np.clip(value, -32768, 32767)
+
+
+def tone_reference(alpha, beta, chirp, vi, vq, n):
+    cosine, sine = tone_cos_sin((alpha * np.asarray(n, np.int64) + beta * chirp) % (1 << 24))
+    ti = sat16((vi * cosine - vq * sine + (1 << 15)) >> 16)
+    tq = sat16((vi * sine + vq * cosine + (1 << 15)) >> 16)
+    return ti, tq
+
+
+def noise_reference(seed, bits, beats):
+    """Noise of each beat after a reload: (beats, 4) signed components"""
+    state = seed & 0xFFFFFFFF
+    out = np.zeros((beats, 4), np.int64)
+    for k in range(beats):
+        for j in range(4):
+            word = 0
+            for i in range(16):
+                bit = ((state >> 31) ^ (state >> 21) ^ (state >> 1) ^ state) & 1
+                state = ((state << 1) | bit) & 0xFFFFFFFF
+                word |= bit << i
+            if bits:
+                word &= (1 << bits) - 1
+                out[k, j] = word - (1 << bits) if word >> (bits - 1) else word
+    return out
+
+
+def check_tone_helpers(lib, rng):
+    print("self-test: CRC-32, tone and noise helpers against independent versions")
+    import zlib
+    data = rng.integers(0, 256, 4099, dtype=np.uint8).tobytes()
+    chained = lib.mrs_crc32(lib.mrs_crc32(0, data[:1000], 1000), data[1000:], len(data) - 1000)
+    check(lib.mrs_crc32(0, data, len(data)) == zlib.crc32(data) and
+          chained == zlib.crc32(data) and lib.mrs_crc32(0, b"", 0) == 0,
+          "mrs_crc32 equals zlib.crc32, chained and over no bytes (0x%08X)" % zlib.crc32(data))
+
+    worst, exact, total = 0.0, True, 0
+    for trial in range(40):
+        alpha, beta = int(rng.integers(0, 1 << 24)), int(rng.integers(0, 1 << 24))
+        chirp = int(rng.integers(0, 1536))
+        vi, vq = (int(v) for v in rng.integers(-32768, 32768, 2))
+        if trial == 0:
+            vi, vq = -32768, -32768
+        first, count = int(rng.integers(0, 200)), 56
+        ti, tq = np.zeros(count, np.int16), np.zeros(count, np.int16)
+        lib.mrs_tone_samples(alpha, beta, chirp, vi, vq, first, count, ti, tq)
+        n = np.arange(first, first + count)
+        ref_i, ref_q = tone_reference(alpha, beta, chirp, vi, vq, n)
+        exact &= np.array_equal(ti, ref_i) and np.array_equal(tq, ref_q)
+        phase = 2 * np.pi * ((alpha * n + beta * chirp) % (1 << 24)) / 2**24
+        ideal = (vi + 1j * vq) * np.exp(1j * phase)
+        ideal = np.clip(ideal.real, -32768, 32767) + 1j * np.clip(ideal.imag, -32768, 32767)
+        worst = max(worst, float(np.max(np.abs(ti + 1j * tq.astype(float) - ideal))))
+        total += count
+    check(exact, "mrs_tone_samples equals the integer reference on %d samples" % total)
+    check(worst < 2.5, "tone within %.2f LSB of the exact phasor" % worst)
+    ti, tq = np.zeros(4, np.int16), np.zeros(4, np.int16)
+    lib.mrs_tone_samples(0, 0, 7, 1234, -4321, 0, 4, ti, tq)
+    check(np.all(ti == 1234) and np.all(tq == -4321), "theta zero gives the weight itself")
+
+    same = True
+    for seed, bits in ((0x12345678, 16), (0xDEADBEEF, 5), (1, 1), (0x80000001, 0)):
+        noise = np.zeros(4 * 300, np.int16)
+        lib.mrs_tone_noise(seed, bits, 300, noise)
+        same &= np.array_equal(noise.reshape(300, 4), noise_reference(seed, bits, 300))
+    check(same, "mrs_tone_noise equals the shift-register reference for 0, 1, 5 and 16 bits")
+    noise = np.zeros(4 * 20000, np.int16)
+    lib.mrs_tone_noise(0xACE1ACE1, 4, 20000, noise)
+    counts = np.bincount(noise.astype(np.int64) + 8, minlength=16)
+    check(noise.min() == -8 and noise.max() == 7 and counts.min() > 4500 and
+          abs(float(np.var(noise)) - 255 / 12) < 0.6,
+          "4-bit noise spans -8 to 7 uniformly, variance %.2f against 255 / 12"
+          % float(np.var(noise)))
+    lib.mrs_tone_noise(0, 16, 100, noise)
+    check(not np.any(noise[:400]), "seed 0 gives no noise")
+
+
+def tone_tables():
+    spec = dict(mrs_dml_tables.defaults())
+    spec.update(TONE_SPEC)
+    fields = mrs_scene.config_words(spec)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
+    for name, value in fields.items():
+        if name in CFG:
+            cfg[CFG[name]] = value & 0xFFFFFFFF
+    cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
+    array = mrs_scene.Array(7)
+    small = mrs_scene.small_tables(array, TONE_SPEC)
+    large = mrs_scene.large_tables(array, {})
+    u = (TONE_AZ - 127.5) / 144.0
+    weight = 0.05 * 32767 * array.response(u, 0)
+    weight[16 * TONE_SPEC["n_tx"]:] = 0
+    small[10] = [int(w) for w in mrs_scene.pack_words(weight)]
+    return cfg, small, large, fields
+
+
+def tone_words(add=0, noise=4, seed=0x1F2E3D4C, check_cell=None, check_angle=None, sig_ctrl=0,
+               expect=(0, 0, 0), n_tx=2):
+    words = [0] * TONE_WORDS
+    words[TONE_CTRL] = (add & 1) | (noise << 8)
+    words[TONE_ALPHA] = round(2**24 * TONE_RANGE / 256)
+    words[TONE_BETA] = round(2**24 * TONE_DOPPLER / (128 * n_tx)) % (1 << 24)
+    words[TONE_SEED] = seed
+    words[CHECK_CELL] = (1 << 31 | TONE_RANGE | TONE_DOPPLER << 8 if check_cell is None
+                         else check_cell)
+    words[CHECK_ANGLE] = TONE_AZ | (3 << 8) if check_angle is None else check_angle
+    words[SIG_CTRL] = sig_ctrl
+    words[SIG_EXPECT:SIG_EXPECT + 3] = expect
+    return words
+
+
+def tone_model(lib, cfg, small, large, tone, vel=None, keep=True):
+    """Block model with both table sets, the tone words and a commit"""
+    model = BlockModel.__new__(BlockModel)
+    model.lib, model.handle = lib, ctypes.c_void_p(lib.mrs_model_new())
+    model.refused, model.released = 0, 0
+    lib.mrs_model_keep_writes(model.handle, 1 if keep else 0)
+    model.write(0x02C, 13)
+    model.write(0x024, 0x20000000)
+    model.tables(small, 0)
+    model.tables(small, 1)
+    model.write(REG_CTRL, 2)
+    model.tables(large, 0)
+    model.write(REG_CTRL, 0)
+    for k, word in enumerate(tone):
+        model.write(TONE_BASE + 4 * k, word)
+    for k, word in enumerate(vel or []):
+        model.write(0x1C0 + 4 * k, word)
+    model.configure(cfg)
+    return model
+
+
+def frame_info(model, frame):
+    info = np.zeros(4, np.uint32)
+    known = model.lib.mrs_model_frame_info(model.handle, frame, info)
+    return [int(v) for v in info] if known else None
+
+
+def frame_signatures(model, frame):
+    sig = np.zeros(3, np.uint32)
+    known = model.lib.mrs_model_frame_signatures(model.handle, frame, sig)
+    return [int(v) for v in sig] if known else None
+
+
+def frame_writes(model, frame, kind):
+    size = model.lib.mrs_model_frame_writes(model.handle, frame, kind, None, 0)
+    buffer = ctypes.create_string_buffer(max(size, 1))
+    model.lib.mrs_model_frame_writes(model.handle, frame, kind, buffer, size)
+    return buffer.raw[:size]
+
+
+def frame_entries(model, frame):
+    return [e for e in model.entries() if int(e[0]) & 0xFFFF == frame]
+
+
+def summary_of(entries):
+    return [e for e in entries if e[0] >> 30 == 2][-1]
+
+
+def summary_selftest(words):
+    """Flags 13 to 15, the three signature outcomes and the cell check"""
+    flags = (int(words[3]) >> 29) & 7
+    return (flags & 1, flags >> 1 & 1, flags >> 2 & 1,
+            [(int(words[6]) >> (16 + 2 * n)) & 3 for n in range(3)], (int(words[6]) >> 24) & 7)
+
+
+def cube_order_bytes(model, cfg, slot):
+    """Range-cube and Doppler-cube units from memory in the order of the signatures"""
+    n_tx, n_loop, n_range = int(cfg[0]), int(cfg[1]), int(cfg[3])
+    bfp = int(cfg[CFG_CUBE_FORMAT]) & 1
+    rc_base = int(cfg[16 + 2 * slot])
+    dc_base = int(cfg[20 + 2 * slot])
+    rc, dc = [], []
+    for loop in range(n_loop):
+        for unit in range((n_tx + 1) // 2 if bfp else n_tx):
+            for block in range(n_range // 2):
+                offset = ((block * (6 if bfp else 12) + unit) * 128 + loop) * 128
+                rc.append(model.memory(rc_base + offset, 128).tobytes())
+    groups = (n_tx + 3) // 4 if bfp else (n_tx + 1) // 2
+    for block in range(n_range // 2):
+        for group in range(groups):
+            for r in (2 * block, 2 * block + 1):
+                for d in range(128):
+                    cell = (r * 128 + d) * (384 if bfp else 768)
+                    dc.append(model.memory(dc_base + cell + 128 * group, 128).tobytes())
+    return b"".join(rc), b"".join(dc)
+
+
+def tone_stream(lib, fields, small, tone, base_words=None):
+    """Beats of a stream frame that carries the tone and noise itself, so that a frame with
+    the tone off sees what ingest makes of a frame with the tone on"""
+    n_tx, n_loop, n_samp = fields["n_tx"], fields["n_loop"], fields["n_samp"]
+    beats_per_line = n_samp // 2
+    noise = noise_reference(tone[TONE_SEED], (tone[TONE_CTRL] >> 8) & 0x1F,
+                            n_loop * n_tx * 16 * beats_per_line)
+    noise = noise.reshape(n_loop, n_tx, 16, beats_per_line, 2, 2)
+    weights = np.array(small[10], np.uint32)
+    words = np.zeros((n_loop, n_tx, 16, n_samp), np.uint32)
+    n = np.arange(n_samp)
+    for loop in range(n_loop):
+        for slot in range(n_tx):
+            for rx in range(16):
+                w = int(weights[16 * slot + rx])
+                vi, vq = signed(w & 0xFFFF, 16), signed(w >> 16, 16)
+                ti, tq = tone_reference(tone[TONE_ALPHA], tone[TONE_BETA], loop * n_tx + slot,
+                                        vi, vq, n)
+                xi = xq = np.zeros(n_samp, np.int64)
+                if base_words is not None:
+                    line = base_words[loop, slot, rx]
+                    xi = (line & 0xFFFF).astype(np.int16).astype(np.int64)
+                    xq = (line >> 16).astype(np.int16).astype(np.int64)
+                yi = sat16(xi + ti + noise[loop, slot, rx, :, :, 0].reshape(-1))
+                yq = sat16(xq + tq + noise[loop, slot, rx, :, :, 1].reshape(-1))
+                words[loop, slot, rx] = ((yi & 0xFFFF) | ((yq & 0xFFFF) << 16)).astype(np.uint32)
+    return mrs_scene.frame_beats(fields, words)
+
+
+def check_selftest_registers(lib, cfg, small, large):
+    print("self-test: registers, commit checks, CTRL.SELFTEST and table 10")
+    model = tone_model(lib, cfg, small, large, [0] * TONE_WORDS)
+    fresh = BlockModel.__new__(BlockModel)
+    fresh.lib, fresh.handle, fresh.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
+    resets = [fresh.read(TONE_BASE + 4 * k) for k in range(TONE_WORDS)]
+    results = [fresh.read(a) for a in (STT_STATUS,) + STT_SIG]
+    check(all(r == (0, 0) for r in resets + results), "self-test registers reset to 0")
+    masks = [0x1F01, 0xFFFFFF, 0xFFFFFF, 0xFFFFFFFF, 0x801F7FFF, 0x01FFFFFF, 0x7,
+             0xFFFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF]
+    kept = []
+    for k in range(TONE_WORDS):
+        fresh.write(TONE_BASE + 4 * k, 0xFFFFFFFF)
+        kept.append(fresh.read(TONE_BASE + 4 * k)[0])
+    check(kept == masks and fresh.refused == 0, "pending words keep their fields only")
+    refused = [lib.mrs_model_apb_write(fresh.handle, a, 1, 0xF) for a in
+               (0x180, 0x1AC, 0x1BC, STT_STATUS) + STT_SIG]
+    unmapped = [fresh.read(a)[1] for a in (0x180, 0x1AC, 0x1BC)]
+    check(refused == [1] * 7 and unmapped == [1] * 3,
+          "0x180 and 0x1AC to 0x1BC unmapped, STT registers refuse writes")
+    check(lib.mrs_model_apb_write(model.handle, TONE_BASE, 1, 0xF) == 1,
+          "TONE_CTRL write refused while the set is armed")
+
+    # Commit checks
+    def commit(words):
+        probe = BlockModel.__new__(BlockModel)
+        probe.lib, probe.handle = lib, ctypes.c_void_p(lib.mrs_model_new())
+        for k, word in enumerate(cfg):
+            lib.mrs_model_apb_write(probe.handle, 0x100 + 4 * k, int(word), 0xF)
+        for k, word in enumerate(words):
+            lib.mrs_model_apb_write(probe.handle, TONE_BASE + 4 * k, word, 0xF)
+        return lib.mrs_model_apb_write(probe.handle, REG_CTRL, 1, 0xF)
+    n_range = int(cfg[3])
+    cases = [((1 << 31) | (n_range - 1), 0, 0), ((1 << 31) | n_range, 0, 1), (n_range, 0, 0),
+             (0x10 << 16, 0, 1), (0x11 << 16, 0, 0), (0x0F << 16, 0, 0), (0, 16 << 8, 0),
+             (0, 17 << 8, 1), (0, 31 << 8, 1)]
+    outcome = []
+    for cell, ctrl, expected in cases:
+        words = [0] * TONE_WORDS
+        words[CHECK_CELL], words[TONE_CTRL] = cell, ctrl
+        outcome.append(commit(words) == expected)
+    check(all(outcome), "commit refused for RANGE at N_r with ENABLE, K of -16 and NOISE above "
+          "16, accepted otherwise (%d cases)" % len(cases))
+
+    # SELFTEST pending before a commit, reads back, a write of 0 does nothing
+    probe = BlockModel.__new__(BlockModel)
+    probe.lib, probe.handle, probe.refused, probe.released = lib, \
+        ctypes.c_void_p(lib.mrs_model_new()), 0, 0
+    probe.write(REG_CTRL, 0)
+    idle = probe.read(REG_CTRL)[0]
+    probe.write(REG_CTRL, 4 | 2)
+    pending = probe.read(REG_CTRL)[0] | lib.mrs_model_selftest_pending(probe.handle) << 8
+    probe.write(REG_CTRL, 2)
+    still = probe.read(REG_CTRL)[0]
+    frames_before = lib.mrs_model_frame_count(probe.handle)
+    probe.tables(small, 0)
+    for k, word in enumerate(cfg):
+        probe.write(0x100 + 4 * k, int(word))
+    probe.write(REG_CTRL, 1)
+    served = lib.mrs_model_frame_count(probe.handle)
+    after = probe.read(REG_CTRL)[0]
+    check(idle == 0 and pending == 0x106 and still == 6 and frames_before == 0 and served == 1 and
+          after == 0 and frame_info(probe, 0)[0] == 1,
+          "SELFTEST reads 1 while pending, waits for the first commit, then makes frame 0")
+
+    # Table 10: two sets of 192 words, table 9 refused, in-use rule
+    check(lib.mrs_table_words(10) == 192 and lib.mrs_table_words(9) == 0 and
+          lib.mrs_table_words(11) == 0, "table 10 has 192 words, tables 9 and 11 none")
+    probe2 = BlockModel.__new__(BlockModel)
+    probe2.lib, probe2.handle = lib, ctypes.c_void_p(lib.mrs_model_new())
+    def table_write(table_id, table_set, index):
+        lib.mrs_model_apb_write(probe2.handle, 0x038, table_id | (table_set << 8), 0xF)
+        lib.mrs_model_apb_write(probe2.handle, 0x03C, index, 0xF)
+        return lib.mrs_model_apb_write(probe2.handle, 0x040, 0x12345678, 0xF)
+    results = [table_write(10, 0, 191), table_write(10, 1, 0), table_write(10, 0, 192),
+               table_write(9, 0, 0), table_write(11, 1, 0), table_write(15, 0, 0)]
+    check(results == [0, 0, 1, 1, 1, 1], "table 10 takes words 0 to 191 in both sets, "
+          "index 192 and tables 9, 11 and 15 refused")
+    busy = lib.mrs_model_apb_write(probe.handle, 0x038, 10, 0xF) + \
+        lib.mrs_model_apb_write(probe.handle, 0x03C, 0, 0xF)
+    in_use = lib.mrs_model_apb_write(probe.handle, 0x040, 1, 0xF)
+    lib.mrs_model_apb_write(probe.handle, 0x038, 10 | 0x100, 0xF)
+    other = lib.mrs_model_apb_write(probe.handle, 0x040, 1, 0xF)
+    probe.release()
+    lib.mrs_model_apb_write(probe.handle, 0x038, 10, 0xF)
+    free = lib.mrs_model_apb_write(probe.handle, 0x040, 1, 0xF)
+    check(busy == 0 and in_use == 1 and other == 0 and free == 0,
+          "table 10 write refused while its set is in use, and allowed in the other set and "
+          "after the frame is done")
+    lib.mrs_model_reset(probe.handle)
+    check(probe.read(REG_CTRL)[0] == 0 and probe.read(STT_STATUS)[0] == 0,
+          "reset clears the request and the self-test registers")
+
+
+def check_selftest_frames(lib, cfg, small, large, fields):
+    print("self-test: generated frame against a stream that carries the tone")
+    tone = tone_words()
+    generated = tone_model(lib, cfg, small, large, tone)
+    generated.write(REG_CTRL, 4)
+    lines = 16 * fields["n_tx"] * fields["n_loop"]
+    taken = np.zeros(TONE_WORDS, np.uint32)
+    lib.mrs_model_frame_tone_config(generated.handle, 0, taken)
+    check(list(taken) == tone, "generated frame 0 takes the committed self-test words")
+    check(lib.mrs_model_frame_count(generated.handle) == 1 and frame_info(generated, 0)[:3] ==
+          [1, 0, 1] and generated.register(REG_CNT_LINES) == lines and
+          generated.register(REG_CNT_FRAMES) == 1 and generated.register(REG_FRAME_NEXT) == 1 and
+          generated.read(REG_CTRL)[0] == 0,
+          "request at a frame boundary makes generated frame 0 of %d lines at once" % lines)
+    beats = tone_stream(lib, fields, small, tone)
+    plain = tone_model(lib, cfg, small, large, [0] * TONE_WORDS)
+    plain.stream(beats)
+    gen_entries, plain_entries = frame_entries(generated, 0), frame_entries(plain, 0)
+    gen_records, plain_records = gen_entries[:-1], plain_entries[:-1]
+    tone_record = [r for r in gen_records if (int(r[1]) & 0x7FFF) == TONE_RANGE | TONE_DOPPLER << 8]
+    same_records = len(gen_records) == len(plain_records) and all(
+        np.array_equal(a[:7], b[:7]) and int(a[7]) == 1 and int(b[7]) == 0
+        for a, b in zip(gen_records, plain_records))
+    check(same_records and len(tone_record) == 1,
+          "%d records equal those of the stream frame, each with bit 224 set, one at the tone "
+          "cell" % len(gen_records))
+    if tone_record:
+        az = int(tone_record[0][2]) & 0xFF
+        check(abs(az - TONE_AZ) <= 3, "tone cell az_index %d for a tone at %d" % (az, TONE_AZ))
+    g_summary, p_summary = summary_of(gen_entries), summary_of(plain_entries)
+    tone_on, is_generated, failed, outcomes, cell = summary_selftest(g_summary)
+    check(tone_on == 1 and is_generated == 1 and failed == 0 and outcomes == [0, 0, 0] and
+          cell == 1 and summary_selftest(p_summary) == (0, 0, 0, [0, 0, 0], 0),
+          "summary flags 13 and 14, cell check passed, outcomes off; stream frame all zero")
+    check(np.array_equal(g_summary[:3], p_summary[:3]) and
+          (int(g_summary[3]) & 0x1FFFFFFF) == int(p_summary[3]) and
+          np.array_equal(g_summary[4:6], p_summary[4:6]),
+          "summary otherwise equals that of the stream frame")
+
+    rc, dc = cube_order_bytes(generated, cfg, 0)
+    rc_plain, dc_plain = cube_order_bytes(plain, cfg, 0)
+    sig = frame_signatures(generated, 0)
+    records = b"".join(np.where(np.arange(8) == 0, r & np.uint32(0xE0000000), r)
+                       .astype("<u4").tobytes() for r in gen_records)
+    check(rc == rc_plain and dc == dc_plain, "cube memory equals that of the stream frame")
+    check(sig == [zlib.crc32(rc), zlib.crc32(dc), zlib.crc32(records)],
+          "signatures 0x%08X 0x%08X 0x%08X equal zlib.crc32 of the memory in write order and of "
+          "the records with frame and seq zero" % tuple(sig))
+    kept = [frame_writes(generated, 0, kind) for kind in range(3)]
+    check(kept == [rc, dc, records] and frame_signatures(plain, 0)[:2] == sig[:2],
+          "kept write data equals that order, and the stream frame has the same cube signatures")
+
+    # Determinism and compares in a second instance
+    expect = tuple(sig)
+    for wrong, label in ((None, "all pass"), (2, "records signature wrong")):
+        values = list(expect)
+        if wrong is not None:
+            values[wrong] ^= 1
+        second = tone_model(lib, cfg, small, large, tone_words(sig_ctrl=7, expect=values))
+        second.write(REG_CTRL, 4)
+        summary = summary_of(frame_entries(second, 0))
+        tone_on, is_generated, failed, outcomes, cell = summary_selftest(summary)
+        before = (second.register(STT_STATUS), second.register(REG_IRQ_STATUS) & IRQ_SELFTEST)
+        second.release()
+        status = second.register(STT_STATUS)
+        expected_outcomes = [2 if n == wrong else 1 for n in range(3)]
+        expected_status = (expected_outcomes[0] << 16 | expected_outcomes[1] << 18 |
+                           expected_outcomes[2] << 20 | 1 << 24 | 1 << 27 |
+                           (1 << 28 if wrong is not None else 0))
+        check(frame_signatures(second, 0) == sig and outcomes == expected_outcomes and
+              failed == (wrong is not None) and before == (0, 0) and
+              status == expected_status and frame_info(second, 0)[3] == expected_status and
+              [second.register(a) for a in STT_SIG] == sig and
+              bool(second.register(REG_IRQ_STATUS) & IRQ_SELFTEST) == (wrong is not None),
+              "compares with %s: outcomes %s, STT_STATUS 0x%08X and SELFTEST interrupt only at "
+              "the summary's response" % (label, outcomes, status))
+
+    # Cell check outcomes at the edges of the tolerance and the SNR
+    az = int(tone_record[0][2]) & 0xFF if tone_record else TONE_AZ
+    snr = (int(tone_record[0][3]) >> 16) & 0x1FF if tone_record else 0
+    cases = (((az + 3) % 256 | 3 << 8, "az_index at the tolerance", 1),
+             ((az + 4) % 256 | 3 << 8, "az_index one step beyond it", 2),
+             (az | snr << 16, "beam_snr at the threshold", 1),
+             (az | (snr + 1) << 16, "beam_snr one below it", 2),
+             (az | 255 << 8, "another cell", 2))
+    for angle, label, expected in cases:
+        cell_word = tone[CHECK_CELL] + (1 if label == "another cell" else 0)
+        probe = tone_model(lib, cfg, small, large, tone_words(check_cell=cell_word,
+                                                              check_angle=angle), keep=False)
+        probe.write(REG_CTRL, 4)
+        entries = frame_entries(probe, 0)
+        matches = [lib.mrs_tone_cell_match(np.ascontiguousarray(r, np.uint32), cell_word, angle)
+                   for r in entries[:-1]]
+        cell = summary_selftest(summary_of(entries))[4]
+        probe.release()
+        check(cell == expected and (1 if any(matches) else 2) == expected and
+              bool(probe.register(REG_IRQ_STATUS) & IRQ_SELFTEST) == (cell == 2),
+              "cell check with %s gives %d" % (label, cell))
+
+    print("self-test: add mode against a stream that carries the tone")
+    scene_words, scene_beats = scene_frame(fields)
+    added = tone_model(lib, cfg, small, large, tone_words(add=1))
+    added.stream(scene_beats)
+    summed = tone_model(lib, cfg, small, large, [0] * TONE_WORDS)
+    summed.stream(tone_stream(lib, fields, small, tone, scene_words))
+    a_entries, s_entries = frame_entries(added, 0), frame_entries(summed, 0)
+    check(len(a_entries) == len(s_entries) and all(np.array_equal(a, b) for a, b in
+                                                   zip(a_entries[:-1], s_entries[:-1])) and
+          summary_selftest(a_entries[-1])[:3] == (1, 0, 0) and
+          cube_order_bytes(added, cfg, 0) == cube_order_bytes(summed, cfg, 0) and
+          frame_info(added, 0)[:3] == [0, 0, 1],
+          "add mode gives the records and cubes of the summed stream, flag 13 without 14 "
+          "(%d records)" % (len(a_entries) - 1))
+
+    print("self-test: BFP signatures in write order")
+    cfg_bfp = cfg.copy()
+    cfg_bfp[CFG_CUBE_FORMAT] = 1
+    for n_tx in (2, 3):
+        cfg_odd = cfg_bfp.copy()
+        cfg_odd[0] = n_tx
+        bfp = tone_model(lib, cfg_odd, small, large, tone_words(n_tx=n_tx))
+        bfp.write(REG_CTRL, 4)
+        rc, dc = cube_order_bytes(bfp, cfg_odd, 0)
+        check(frame_signatures(bfp, 0)[:2] == [zlib.crc32(rc), zlib.crc32(dc)] and
+              frame_writes(bfp, 0, 0) == rc and frame_writes(bfp, 0, 1) == dc,
+              "BFP frame of %d slots: signatures over %d and %d bytes in write order"
+              % (n_tx, len(rc), len(dc)))
+
+
+def scene_frame(fields):
+    """Samples and beats of a frame with real targets in the self-test geometry"""
+    array = mrs_scene.Array(7)
+    targets = [{"range": 3, "doppler": -20, "az": 60, "amp": 0.05},
+               {"range": 11, "doppler": 30, "az": 170, "amp": 0.05}]
+    words = mrs_scene.frame_samples(array, fields, {"noise": 20, "targets": targets},
+                                    np.random.default_rng(9))
+    return words, mrs_scene.frame_beats(fields, words)
+
+
+def check_selftest_sequencing(lib, cfg, small, large, fields):
+    print("self-test: generated frames in the frame sequence")
+    tone = tone_words()
+    _, beats = scene_frame(fields)
+
+    def count(m):
+        return lib.mrs_model_frame_count(m.handle)
+
+    # Request during a stream frame: served after its last line
+    model = tone_model(lib, cfg, small, large, tone, keep=False)
+    half = len(beats) // 2
+    for data, user, last in beats[:half]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    model.write(REG_CTRL, 4)
+    during = (count(model), model.read(REG_CTRL)[0])
+    for data, user, last in beats[half:]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    check(during == (1, 4) and count(model) == 2 and frame_info(model, 1)[0] == 1 and
+          model.read(REG_CTRL)[0] == 0,
+          "request during stream frame 0 is pending, then generated frame 1 follows its last line")
+
+    # Request while a frame start waits for its slot
+    for data, user, last in beats[:2]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    waits = count(model)
+    model.write(REG_CTRL, 4)
+    model.write(REG_CTRL, 4)
+    held = (count(model), model.read(REG_CTRL)[0])
+    lib.mrs_model_frame_done(model.handle, 0)
+    after_zero = count(model)
+    lib.mrs_model_frame_done(model.handle, 1)
+    for data, user, last in beats[2:]:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    kinds = [frame_info(model, n)[0] for n in range(count(model))]
+    stream_records = [r for r in frame_entries(model, 3)[:-1]]
+    first_records = [r for r in frame_entries(model, 0)[:-1]]
+    check(waits == 2 and held == (2, 4) and after_zero == 3 and kinds == [0, 1, 1, 0] and
+          len(stream_records) == len(first_records) and
+          all(np.array_equal(a[1:], b[1:]) for a, b in zip(stream_records, first_records)),
+          "a waiting frame start lets the generated frame take slot 0 as frame 2 and becomes "
+          "frame 3; a second request while pending makes no frame")
+    frames_made = model.register(REG_CNT_FRAMES)
+    lines = model.register(REG_CNT_LINES)
+    check(frames_made == 4 and lines == 4 * 16 * fields["n_tx"] * fields["n_loop"] and
+          model.register(REG_FRAME_NEXT) == 4,
+          "CNT_FRAMES, CNT_LINES and FRAME_NEXT count the generated frames")
+
+    # A commit with the request takes the armed set; reset clears a waiting request
+    model.release()
+    cfg_two = cfg.copy()
+    cfg_two[CFG["dml_tau1"]] = 777
+    for k, word in enumerate(cfg_two):
+        model.write(0x100 + 4 * k, int(word))
+    model.write(REG_CTRL, 5)
+    taken = np.zeros(CFG_WORDS, np.uint32)
+    lib.mrs_model_frame_config(model.handle, 4, taken)
+    check(count(model) == 5 and frame_info(model, 4)[0] == 1 and
+          int(taken[CFG["dml_tau1"]]) == 777,
+          "COMMIT and SELFTEST in one write: generated frame 4 takes the committed set")
+    for data, user, last in beats:
+        lib.mrs_model_stream_beat(model.handle, data, user, last)
+    model.write(REG_CTRL, 4)
+    pending = model.read(REG_CTRL)[0]
+    lib.mrs_model_reset(model.handle)
+    check(pending == 4 and model.read(REG_CTRL)[0] == 0 and count(model) == 0,
+          "reset clears a request that waits for its slot")
+
+
+def check_selftest_velocity(lib, cfg, small, large, fields):
+    print("self-test: velocity disambiguation with generated frames")
+    vel = [0x0301, 0x5000, 0x5000, 0, 0, 0x1000, 0, 0x0100]
+    k_tone = -2
+    check_cell = TONE_RANGE | TONE_DOPPLER << 8 | (k_tone & 0x1F) << 16
+    tone = tone_words(check_cell=check_cell)
+    _, beats = scene_frame(fields)
+    model = tone_model(lib, cfg, small, large, tone, vel=vel, keep=False)
+    model.stream(beats)
+    model.write(REG_CTRL, 4)
+    tag = (ctypes.c_uint32(), ctypes.c_uint32())
+    valid_after_generated = lib.mrs_model_vel_tag(model.handle, ctypes.byref(tag[0]),
+                                                  ctypes.byref(tag[1]))
+    tag_generated = tag[0].value
+    for k, word in enumerate(tone_words(add=1, check_cell=check_cell)):
+        model.write(TONE_BASE + 4 * k, word)
+    model.write(REG_CTRL, 1)
+    model.stream(beats)
+    model.release()
+    lib.mrs_model_vel_tag(model.handle, ctypes.byref(tag[0]), ctypes.byref(tag[1]))
+    infos = [frame_info(model, n) for n in range(3)]
+    entries = [frame_entries(model, n) for n in range(3)]
+    no_map = [int(summary_of(e)[3]) >> 28 & 1 for e in entries]
+    check([i[:3] for i in infos] == [[0, 0, 0], [1, 1, 1], [0, 1, 1]] and
+          no_map == [1, 1, 0] and valid_after_generated == 1 and tag_generated == 0 and
+          tag[0].value == 1,
+          "stream frame counts 0, -, 1: the generated frame keeps the tag of count 0 and has "
+          "flag 12, stream frame 2 uses the map and leaves the tag at count 1")
+
+    def vel_fields(record):
+        full = int(record[5]) & 0xFFF
+        full = full - 4096 if full >> 11 else full
+        return full, int(record[6]) >> 30 & 1, int(record[6]) >> 31 & 1
+    cell = TONE_RANGE | TONE_DOPPLER << 8
+    tone_records = [[r for r in e[:-1] if int(r[1]) & 0x7FFF == cell] for e in entries[1:]]
+    others = [r for r in entries[1][:-1] if int(r[1]) & 0x7FFF != cell]
+    check(all(len(t) == 1 and vel_fields(t[0]) == (TONE_DOPPLER + 128 * k_tone, 1, 0)
+              for t in tone_records) and
+          all(vel_fields(r)[1:] == (0, 0) for r in others) and
+          int(summary_of(entries[1])[6]) & 0x1FFF == 1,
+          "tone cell resolved with k = %d in the generated and the add-mode frame, the other "
+          "%d entries of the generated frame unresolved" % (k_tone, len(others)))
+
+
+def check_selftest_dropped(lib, small, large):
+    print("self-test: tone cell dropped by the list overflow")
+    spec = dict(mrs_dml_tables.defaults())
+    spec.update({"n_tx": 1, "n_loop": 80, "n_samp": 2, "n_range": 256, "recip_ns": 0,
+                 "doppler_shift": 0, "cfar_ctrl": 0x01011001, "cfar_scale": 0x0200,
+                 "dml_req_cap": 0})
+    fields = mrs_scene.config_words(spec)
+    cfg = np.zeros(CFG_WORDS, np.uint32)
+    for name, value in fields.items():
+        if name in CFG:
+            cfg[CFG[name]] = value & 0xFFFFFFFF
+    cfg[EL_CTRL:EL_TAU2 + 1] = EL_RESET
+    flat = dict(small)
+    flat[1] = [0xFFFF] * 128
+    flat[2] = [0] * 12
+    rc_base = int(cfg[16])
+    cell = 200 | 10 << 8
+    tone = tone_words(add=1, noise=0, check_cell=(1 << 31) | cell, check_angle=0 | 255 << 8)
+    model = tone_model(lib, cfg, flat, large, tone, keep=False)
+
+    # Loops 0 and 64 of every even range bin give a peak at every even Doppler bin, and
+    # OS rank 1 takes a zero neighbour as the noise, so 8,192 cells of equal SNR pass
+    lib.mrs_model_protect_range(model.handle, rc_base, rc_base + 25165824)
+    unit = np.zeros(32, np.uint32)
+    unit[0::2] = 1000
+    for block in range(128):
+        for loop in (0, 64):
+            addr = rc_base + ((block * 12) * 128 + loop) * 128
+            lib.mrs_model_mem_write(model.handle, addr, unit.tobytes(), 128)
+    beats = [(0, rx | loop << 8 | (0x8000 if loop == 0 and rx == 0 else 0), 1)
+             for loop in range(80) for rx in range(16)]
+    model.stream(beats)
+    entries = frame_entries(model, 0)
+    summary = summary_of(entries)
+    total, drops = int(summary[1]) >> 16, int(summary[2]) & 0xFFFF
+    listed = [int(r[1]) & 0x7FFF for r in entries[:-1]]
+    model.release()
+    outcome = summary_selftest(summary)
+    check(total == 8192 and drops == 4096 and max(v & 0xFF for v in listed) < 128 and
+          cell not in listed and outcome[4] == 4 and outcome[2] == 0 and
+          not model.register(REG_IRQ_STATUS) & IRQ_SELFTEST and
+          model.register(STT_STATUS) >> 24 & 7 == 4,
+          "tone cell (200, 10) detected and dropped among %d detections: outcome 4, no failure "
+          "and no interrupt" % total)
+
+
+def check_selftest(lib):
+    load_selftest(lib)
+    check_tone_helpers(lib, np.random.default_rng(47))
+    cfg, small, large, fields = tone_tables()
+    check_selftest_registers(lib, cfg, small, large)
+    check_selftest_frames(lib, cfg, small, large, fields)
+    check_selftest_sequencing(lib, cfg, small, large, fields)
+    check_selftest_velocity(lib, cfg, small, large, fields)
+    check_selftest_dropped(lib, small, large)
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("library", help="shared library of the model")
     parser.add_argument("--trials", type=int, default=200)
-    parser.add_argument("--only", choices=["ddm", "admission", "dmle"],
+    parser.add_argument("--only", choices=["ddm", "admission", "dmle", "selftest"],
                         help="run one group of checks")
     args = parser.parse_args()
     lib = load(args.library)
@@ -2237,6 +2914,9 @@ def main():
     if args.only == "admission":
         load_block(lib)
         check_block_admission(lib)
+    if args.only == "selftest":
+        load_block(lib)
+        check_selftest(lib)
     if args.only == "dmle":
         load_block(lib)
         check_dmle(lib, np.random.default_rng(43), args.trials)
@@ -2270,6 +2950,7 @@ def main():
     check_ddm_reference(lib, case, args.trials)
     check_block_admission(lib)
     check_block_dmle(lib)
+    check_selftest(lib)
     passed = checks - len(failures)
     print("%d passed, %d failed" % (passed, len(failures)))
     return 1 if failures else 0

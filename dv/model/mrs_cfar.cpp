@@ -47,8 +47,10 @@ uint32_t clamp_training(uint32_t count) {
 
 }  // namespace
 
-extern "C" uint32_t mrs_cfar(const uint32_t *cfg, const uint16_t *map, uint64_t *list,
-                             uint32_t *total_out, uint32_t *drops_out) {
+namespace mrs {
+
+uint32_t cfar_scan(const uint32_t *cfg, const uint16_t *map, uint64_t *list, uint32_t *total_out,
+                   uint32_t *drops_out, int probe, bool *probe_detected) {
   const uint32_t ctrl = cfg[MRS_CFG_CFAR_CTRL];
   const bool os_mode = ctrl & 1;
   const int guard_range = static_cast<int>(field(ctrl, 5, 4));
@@ -119,6 +121,7 @@ extern "C" uint32_t mrs_cfar(const uint32_t *cfg, const uint16_t *map, uint64_t 
         }
       }
       if (!pass || !local_max) continue;
+      if (address == probe && probe_detected) *probe_detected = true;
 
       // SNR and selection key
       int32_t snr = static_cast<int32_t>(log2_entry(mrs_nci_decode(cell))) -
@@ -149,4 +152,11 @@ extern "C" uint32_t mrs_cfar(const uint32_t *cfg, const uint16_t *map, uint64_t 
   *total_out = total;
   *drops_out = drops;
   return length;
+}
+
+}  // namespace mrs
+
+extern "C" uint32_t mrs_cfar(const uint32_t *cfg, const uint16_t *map, uint64_t *list,
+                             uint32_t *total_out, uint32_t *drops_out) {
+  return cfar_scan(cfg, map, list, total_out, drops_out, -1, nullptr);
 }

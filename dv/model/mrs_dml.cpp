@@ -137,6 +137,7 @@ const uint64_t kKsq = 88861;
 
 extern "C" uint32_t mrs_table_words(uint32_t id) {
   static const uint32_t words[MRS_TBL_COUNT] = {256, 128, 12, 72, 192, 8192, 65536, 1024, 4096};
+  if (id == MRS_TBL_TONE_WEIGHT) return MRS_N_CH;
   return id < MRS_TBL_COUNT ? words[id] : 0;
 }
 

@@ -64,6 +64,12 @@ extern "C" {
 #define MRS_REG_CLIP_FLAGS 0x0AC
 #define MRS_REG_CNT_FORMAT_ERRORS 0x0B0
 
+/* Self-test results of the last frame with the tone on */
+#define MRS_REG_STT_STATUS 0x0C0
+#define MRS_REG_STT_SIG_RC 0x0C4
+#define MRS_REG_STT_SIG_DC 0x0C8
+#define MRS_REG_STT_SIG_REC 0x0CC
+
 /* Pending configuration; word i of a configuration image is register 0x100 + 4 i */
 #define MRS_REG_CFG_BASE 0x100
 #define MRS_CFG_WORDS 32
@@ -127,6 +133,76 @@ extern "C" {
 #define MRS_REG_VEL_GAIN 0x1D8
 #define MRS_REG_VEL_WEAK 0x1DC
 
+/* Injected-tone self-test registers, in the pending set with their own image of
+   MRS_TONE_WORDS words; word i is register 0x184 + 4 i */
+#define MRS_REG_TONE_BASE 0x184
+#define MRS_TONE_WORDS 10
+#define MRS_TONE_CTRL 0
+#define MRS_TONE_ALPHA 1
+#define MRS_TONE_BETA 2
+#define MRS_TONE_SEED 3
+#define MRS_TONE_CHECK_CELL 4
+#define MRS_TONE_CHECK_ANGLE 5
+#define MRS_TONE_SIG_CTRL 6
+#define MRS_TONE_SIG_RC_EXPECT 7
+#define MRS_TONE_SIG_DC_EXPECT 8
+#define MRS_TONE_SIG_REC_EXPECT 9
+#define MRS_REG_TONE_CTRL 0x184
+#define MRS_REG_TONE_ALPHA 0x188
+#define MRS_REG_TONE_BETA 0x18C
+#define MRS_REG_TONE_SEED 0x190
+#define MRS_REG_CHECK_CELL 0x194
+#define MRS_REG_CHECK_ANGLE 0x198
+#define MRS_REG_SIG_CTRL 0x19C
+#define MRS_REG_SIG_RC_EXPECT 0x1A0
+#define MRS_REG_SIG_DC_EXPECT 0x1A4
+#define MRS_REG_SIG_REC_EXPECT 0x1A8
+
+/* Register fields, as bit positions */
+#define MRS_CTRL_COMMIT 0
+#define MRS_CTRL_ANGLE_HOLD 1
+#define MRS_CTRL_SELFTEST 2
+#define MRS_TONE_CTRL_ADD 0
+#define MRS_TONE_CTRL_NOISE 8
+#define MRS_CHECK_CELL_RANGE 0
+#define MRS_CHECK_CELL_DOPPLER 8
+#define MRS_CHECK_CELL_K 16
+#define MRS_CHECK_CELL_ENABLE 31
+#define MRS_CHECK_ANGLE_AZ 0
+#define MRS_CHECK_ANGLE_TOL 8
+#define MRS_CHECK_ANGLE_SNR 16
+
+/* Signatures: bit n of SIG_CTRL, and the order of every array of three */
+#define MRS_SIG_RC 0
+#define MRS_SIG_DC 1
+#define MRS_SIG_REC 2
+
+/* Check outcomes of the summary and STT_STATUS */
+#define MRS_SIG_OFF 0
+#define MRS_SIG_PASSED 1
+#define MRS_SIG_FAILED 2
+#define MRS_SIG_ABORTED 3
+#define MRS_CELL_OFF 0
+#define MRS_CELL_PASSED 1
+#define MRS_CELL_FAILED 2
+#define MRS_CELL_ABORTED 3
+#define MRS_CELL_DROPPED 4
+
+/* STT_STATUS: frame 15:0, outcome of signature n at 17 + 2 n : 16 + 2 n, cell check
+   26:24, generated 27, failed 28 */
+#define MRS_STT_SIG 16
+#define MRS_STT_CELL 24
+#define MRS_STT_GENERATED 27
+#define MRS_STT_FAILED 28
+
+/* Entry bits: summary flags 13 to 15 and outcomes, record generated flag */
+#define MRS_SUM_FLAG_TONE 125
+#define MRS_SUM_FLAG_GENERATED 126
+#define MRS_SUM_FLAG_FAILED 127
+#define MRS_SUM_SIG 208
+#define MRS_SUM_CELL 216
+#define MRS_REC_GENERATED 224
+
 /* Tables */
 #define MRS_TBL_RANGE_WINDOW 0
 #define MRS_TBL_DOPPLER_WINDOW 1
@@ -138,6 +214,7 @@ extern "C" {
 #define MRS_TBL_EL_DIRECTION 7
 #define MRS_TBL_EL_PAIR 8
 #define MRS_TBL_COUNT 9
+#define MRS_TBL_TONE_WEIGHT 10
 
 /* Interrupt and error status bits */
 #define MRS_IRQ_RECORDS 0
@@ -145,6 +222,7 @@ extern "C" {
 #define MRS_IRQ_ABORT 2
 #define MRS_IRQ_ERROR 3
 #define MRS_IRQ_RING_FULL 4
+#define MRS_IRQ_SELFTEST 5
 
 #define MRS_ERR_LINE 0
 #define MRS_ERR_TILE_READ 1
@@ -178,7 +256,7 @@ uint64_t mrs_dml2_pack(uint32_t two, uint32_t index_a, uint32_t index_b);
 uint64_t mrs_dmle_pack(uint32_t count, uint32_t index, int32_t frac, uint32_t index2,
                        uint32_t edge_hit);
 
-/* Words of table id, given the configuration image where the size depends on it */
+/* Words of table id (0 for an ID that takes no writes) */
 uint32_t mrs_table_words(uint32_t id);
 
 /* NCI map format */
@@ -343,6 +421,31 @@ uint32_t mrs_vel_test(const uint16_t *kept, int kept_rows, int usable, int k_max
 // one element rotated by the resolved k of slot phase step phi (24 bits)
 void mrs_vel_rotate(int k, uint32_t phi, int16_t xi, int16_t xq, int16_t *yi, int16_t *yq);
 
+/* Self-test fields of a record (bit 224) and of a summary (flags 13 to 15, outcomes at
+   213:208 and 218:216); flag 15 is set when an outcome is a failure. sig holds the three
+   signature outcomes in the order MRS_SIG_RC, MRS_SIG_DC, MRS_SIG_REC. */
+void mrs_pcw_record_generated(uint32_t *words, uint32_t generated);
+void mrs_pcw_summary_selftest(uint32_t *words, uint32_t tone, uint32_t generated,
+                              const uint32_t *sig, uint32_t cell_check);
+
+/* Whether a record passes the tone-cell check of CHECK_CELL and CHECK_ANGLE */
+int mrs_tone_cell_match(const uint32_t *record, uint32_t check_cell, uint32_t check_angle);
+
+/*
+ * Injected-tone self-test. mrs_tone_samples gives the tone of weight (vi, vq) without
+ * noise for samples first_sample to first_sample + count - 1 of a line of chirp index
+ * chirp (l N_tx + t), with alpha and beta as in TONE_ALPHA and TONE_BETA.
+ * mrs_tone_noise gives the noise of as many beats after a reload with seed, four
+ * components a beat (I and Q of the first sample, then of the second), for bits of 0
+ * to 16.
+ */
+void mrs_tone_samples(uint32_t alpha, uint32_t beta, uint32_t chirp, int16_t vi, int16_t vq,
+                      uint32_t first_sample, uint32_t count, int16_t *ti, int16_t *tq);
+void mrs_tone_noise(uint32_t seed, uint32_t bits, uint32_t beats, int16_t *noise);
+
+/* CRC-32 of zlib: crc is the value of the bytes before, 0 to start */
+uint32_t mrs_crc32(uint32_t crc, const uint8_t *data, uint64_t bytes);
+
 /*
  * BFP block of 16 receivers in MRS_BFP_BLOCK_WORDS words, with bit n of the 32-byte
  * beat in bit n % 32 of word n / 32. The decoder returns 1 for a format error
@@ -362,6 +465,24 @@ int mrs_bfp_decode(const uint32_t *block, int16_t *i, int16_t *q);
  * A frame start is admitted only when the slot of its frame n is free, which is
  * when frame n - 2 is done. Until then the model holds the frame start and the
  * beats accepted behind it, and a commit in that time arms the set for frame n.
+ *
+ * A CTRL.SELFTEST request is served as soon as it is pending, a configuration has
+ * been committed and no frame is in progress, that is at the write itself, after
+ * the last line or the abort of the stream frame in progress, or at the commit
+ * after the write. The generated frame then waits for its slot like a frame start
+ * and is admitted ahead of any frame start the model holds, with the armed set,
+ * the next number and the next slot. The model makes all its lines at once, so
+ * the beats accepted afterwards come after the generated frame. A frame start
+ * that arrives while a request waits for its slot is held behind it and asks for
+ * the slot after. The block serves the request a cycle after the write, so a
+ * frame start accepted within a few cycles of the write may be ordered the other
+ * way there, so a test keeps the two apart. A reset clears the request.
+ *
+ * The stream frame count of velocity disambiguation counts the admitted stream
+ * frames since the reset. The signatures of a frame cover the range-cube units in
+ * chirp order (block by block within a chirp), the Doppler-cube units pass by pass
+ * (range block, then slot group) and within a pass range bin 2b then 2b + 1, each
+ * Doppler bin by Doppler bin, and the records in ring order.
  */
 typedef struct mrs_model mrs_model;
 
@@ -381,9 +502,11 @@ void mrs_model_stream_beat(mrs_model *model, uint64_t data, uint32_t user, uint3
 /*
  * Frame done: call it when the write response (OKAY or error) of the frame's
  * summary returns, after the APB access that completes in the same cycle. It
- * releases the frame's table set and slot. A frame start waiting for that slot
- * is admitted inside this call with the set armed at that moment, and the beats
- * held behind it are judged. The block admits that frame a few cycles after the
+ * releases the frame's table set and slot, and for a frame with the tone on it
+ * sets the STT registers and, after a failed check, IRQ_STATUS.SELFTEST. A
+ * generated frame waiting for that slot, and then a frame start, is admitted
+ * inside this call with the set armed at that moment, and the beats held behind
+ * it are judged. The block admits that frame a few cycles after the
  * response, so a commit that completes in between is given to the waiting frame
  * by the block and to the next frame by the model. Without this call the model
  * admits no frame after the second.
@@ -421,9 +544,34 @@ int mrs_model_frame_config(const mrs_model *model, uint32_t frame, uint32_t *cfg
    the frame is unknown */
 int mrs_model_frame_vel_config(const mrs_model *model, uint32_t frame, uint32_t *vel);
 
-/* Tag of the kept map: returns valid, and gives the frame number and rows of the
-   frame that wrote it */
+/* Tag of the kept map: returns valid, and gives the stream frame count and rows of
+   the frame that wrote it */
 int mrs_model_vel_tag(const mrs_model *model, uint32_t *frame, uint32_t *rows);
+
+/* Self-test of an admitted frame: info[0] generated, info[1] stream frame count, info[2]
+   tone on, info[3] the STT_STATUS value it gives once its summary exists (0 before);
+   returns 0 when the frame is unknown */
+int mrs_model_frame_info(const mrs_model *model, uint32_t frame, uint32_t *info);
+
+/* Self-test words of an admitted frame (MRS_TONE_WORDS); returns 0 when unknown */
+int mrs_model_frame_tone_config(const mrs_model *model, uint32_t frame, uint32_t *tone);
+
+/* Range-cube, Doppler-cube and records signatures of an admitted frame whose summary
+   exists, with the tone on or off; returns 0 when unknown */
+int mrs_model_frame_signatures(const mrs_model *model, uint32_t frame, uint32_t *sig);
+
+/*
+ * Write data of the frames admitted while keeping is on, for an independent CRC: kind
+ * MRS_SIG_RC and MRS_SIG_DC give the 128-byte cube units in the order of the
+ * signature, MRS_SIG_REC the 32-byte records with bits 28:0 zero. Returns the number
+ * of bytes kept and copies up to bytes of them to data when data is not NULL.
+ */
+void mrs_model_keep_writes(mrs_model *model, int on);
+uint64_t mrs_model_frame_writes(const mrs_model *model, uint32_t frame, uint32_t kind,
+                                uint8_t *data, uint64_t bytes);
+
+/* Whether a CTRL.SELFTEST request is pending */
+int mrs_model_selftest_pending(const mrs_model *model);
 
 /* Whether the model holds the pending set armed */
 int mrs_model_armed(const mrs_model *model);

@@ -73,6 +73,20 @@ void phase_rotation(uint32_t theta, int64_t &er, int64_t &ei);
 // Velocity disambiguation: all 192 channels of a snapshot, channel v by word v >> 4
 void vel_rotate_snapshot(int k, const uint32_t *phase_steps, uint32_t *snapshot);
 
+// CFAR list; probe_detected tells whether the cell at map address probe is a detection
+uint32_t cfar_scan(const uint32_t *cfg, const uint16_t *map, uint64_t *list, uint32_t *total,
+                   uint32_t *drops, int probe, bool *probe_detected);
+
+// Injected-tone self-test
+void tone_sample(uint32_t theta, int32_t vi, int32_t vq, int32_t &ti, int32_t &tq);
+
+struct ToneNoise {
+  uint32_t state;
+  void beat(uint32_t bits, int32_t *noise);
+};
+
+uint32_t crc32_update(uint32_t crc, const uint8_t *data, uint64_t bytes);
+
 }  // namespace mrs
 
 #endif

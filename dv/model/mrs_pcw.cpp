@@ -172,4 +172,18 @@ void mrs_pcw_summary_ddm(uint32_t frame, uint32_t records, uint32_t total, uint3
                        doppler_sat, read_errors, words, format_error, ddm, 0, 0);
 }
 
+void mrs_pcw_record_generated(uint32_t *words, uint32_t generated) {
+  words[7] = (words[7] & ~1u) | (generated & 1);
+}
+
+void mrs_pcw_summary_selftest(uint32_t *words, uint32_t tone, uint32_t generated,
+                              const uint32_t *sig, uint32_t cell_check) {
+  const bool failed = sig[0] == MRS_SIG_FAILED || sig[1] == MRS_SIG_FAILED ||
+                      sig[2] == MRS_SIG_FAILED || cell_check == MRS_CELL_FAILED;
+  words[3] = (words[3] & 0x1FFFFFFFu) | ((tone & 1) << 29) | ((generated & 1) << 30) |
+             (failed ? 1u << 31 : 0u);
+  words[6] = (words[6] & ~0x073F0000u) | ((sig[0] & 3) << 16) | ((sig[1] & 3) << 18) |
+             ((sig[2] & 3) << 20) | ((cell_check & 7) << 24);
+}
+
 }  // extern "C"
