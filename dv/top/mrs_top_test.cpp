@@ -2820,6 +2820,25 @@ void test_latency_cap_vel(Testbench &tb, const Scene &scene) { latency_vel(tb, s
 
 }  // namespace
 
+// Injected-tone self-test, in mrs_top_tone.cpp
+namespace mrs_tone {
+void test_generated(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_frames(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_add(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_command(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_notmade(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_fail(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_resets(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_commit(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_latency(Testbench &tb, const Scene &scene, const std::string &dir);
+void test_latency_add(Testbench &tb, const Scene &scene, const std::string &dir);
+}  // namespace mrs_tone
+
+// Self-test fault detection, in mrs_top_selftest.cpp
+namespace mrs_selftest {
+void test_selftest(Testbench &tb, const Scene &scene, const std::string &dir, int argc, char **argv);
+}  // namespace mrs_selftest
+
 int main(int argc, char **argv) {
   std::setvbuf(stdout, nullptr, _IOLBF, 0);
   const std::string test = plusarg(argc, argv, "test", "frames");
@@ -2877,6 +2896,20 @@ int main(int argc, char **argv) {
       {"vel_overflow", test_vel_overflow}, {"resets_vel", test_resets_vel},
       {"latency_vel", test_latency_vel},   {"latency_vel_bfp", test_latency_vel},
       {"latency_cap_vel", test_latency_cap_vel},
+      {"tone_gen", [](Testbench &tb, const Scene &s) { mrs_tone::test_generated(tb, s, scene_dir); }},
+      {"tone_ddm", [](Testbench &tb, const Scene &s) { mrs_tone::test_generated(tb, s, scene_dir); }},
+      {"tone_dmle", [](Testbench &tb, const Scene &s) { mrs_tone::test_generated(tb, s, scene_dir); }},
+      {"tone_vel", [](Testbench &tb, const Scene &s) { mrs_tone::test_generated(tb, s, scene_dir); }},
+      {"tone_add", [](Testbench &tb, const Scene &s) { mrs_tone::test_add(tb, s, scene_dir); }},
+      {"tone_command", [](Testbench &tb, const Scene &s) { mrs_tone::test_command(tb, s, scene_dir); }},
+      {"tone_notmade", [](Testbench &tb, const Scene &s) { mrs_tone::test_notmade(tb, s, scene_dir); }},
+      {"tone_fail", [](Testbench &tb, const Scene &s) { mrs_tone::test_fail(tb, s, scene_dir); }},
+      {"tone_resets", [](Testbench &tb, const Scene &s) { mrs_tone::test_resets(tb, s, scene_dir); }},
+      {"tone_commit", [](Testbench &tb, const Scene &s) { mrs_tone::test_commit(tb, s, scene_dir); }},
+      {"tone_frames", [](Testbench &tb, const Scene &s) { mrs_tone::test_frames(tb, s, scene_dir); }},
+      {"latency_tone", [](Testbench &tb, const Scene &s) { mrs_tone::test_latency(tb, s, scene_dir); }},
+      {"latency_add", [](Testbench &tb, const Scene &s) { mrs_tone::test_latency_add(tb, s, scene_dir); }},
+      {"selftest", [&](Testbench &tb, const Scene &s) { mrs_selftest::test_selftest(tb, s, scene_dir, argc, argv); }},
   };
   if (test == "latency" || test == "latency_bfp" || test == "latency_ddm" || test == "latency_ddm_bfp" ||
       test == "latency_dmle" || test == "latency_dmle_bfp" || test == "latency_dmle_ddm") {

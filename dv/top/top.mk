@@ -7,7 +7,8 @@ TOP_CASES   := dv/tests/cases
 TOP_SCENES  := $(TOP_BUILD)/scenes
 
 TOP_MODEL_SRC   := $(wildcard dv/model/mrs_*.cpp)
-TOP_HARNESS_SRC := dv/harness/mrs_tb.cpp dv/top/mrs_top_test.cpp
+TOP_HARNESS_SRC := dv/harness/mrs_tb.cpp dv/top/mrs_top_test.cpp dv/top/mrs_top_tone.cpp \
+                   dv/top/mrs_top_selftest.cpp
 TOP_HEADERS     := $(wildcard dv/model/*.h dv/harness/*.h)
 TOP_RTL_SRC     := $(shell find rtl -name '*.sv' -o -name '*.f' -o -name '*.vlt' 2>/dev/null)
 TOP_SCENE_SRC   := dv/scenes/mrs_scene.py dv/scenes/mrs_dml_tables.py dv/scenes/mrs_dmle_tables.py
@@ -324,3 +325,46 @@ top-latency_vel_bfp latency-vel-bfp: top-build $(TOP_SCENES)/latency_vel_bfp/sce
 
 top-latency_cap_vel latency-cap-vel: top-build $(TOP_SCENES)/latency_cap_vel/scene.txt
 	$(call top_run,latency_cap_vel,latency_cap_vel,+watchdog=2000000 +progress=1000000)
+
+# Injected-tone self-test. The tone scenes add the self-test registers, table 10
+# and the order of stream and generated frames (tone.txt) to what mrs_scene.py
+# writes
+TOP_TONE_CI_TESTS := tone_gen tone_ddm tone_dmle tone_vel tone_add tone_command tone_notmade \
+                     tone_fail tone_resets tone_commit
+TOP_CI_TESTS      += $(TOP_TONE_CI_TESTS)
+TOP_TESTS         += $(addprefix top-,$(TOP_TONE_CI_TESTS))
+TOP_KNOWN_FAIL    += tone_vel tone_add
+
+TOP_TONE_SCENES   := tone_gen tone_ddm tone_dmle tone_vel tone_add tone_command tone_notmade \
+                     tone_fail tone_commit tone_frames tone_latency tone_latency_add
+TOP_TONE_SCENE_SRC := $(TOP_SCENE_SRC) dv/scenes/mrs_vel_scene.py dv/scenes/mrs_tone_scene.py
+
+TOP_SCENE_tone_resets := tone_command
+TOP_ARGS_tone_gen     := +cube_check=1 +random_fill=1
+TOP_ARGS_tone_notmade := +watchdog=1000000
+
+.PHONY: $(addprefix top-,$(TOP_TONE_CI_TESTS))
+.PHONY: top-tone_frames tone-frames top-latency_tone latency-tone top-latency_add latency-add
+
+$(TOP_TONE_SCENES:%=$(TOP_SCENES)/%/scene.txt): $(TOP_SCENES)/%/scene.txt: $(TOP_CASES)/%.json \
+    $(TOP_TONE_SCENE_SRC)
+	$(PYTHON) dv/scenes/mrs_tone_scene.py $< $(dir $@)
+
+$(addprefix top-,$(filter-out tone_resets,$(TOP_TONE_CI_TESTS))): top-%: top-build $(TOP_SCENES)/%/scene.txt
+	$(call top_run,$*,$*,$(TOP_ARGS_$*))
+
+top-tone_resets: top-build $(TOP_SCENES)/$(TOP_SCENE_tone_resets)/scene.txt
+	$(call top_run,tone_resets,$(TOP_SCENE_tone_resets),)
+
+# Generated frames of a single target at 10 dB and of a pair at 20 dB against a
+# double-precision DML over the same samples, outside CI
+top-tone_frames tone-frames: top-build $(TOP_SCENES)/tone_frames/scene.txt
+	$(call top_run,tone_frames,tone_frames,+cube_check=1)
+
+# Full-size latency runs of a generated frame and of the latency frame with add
+# mode on, outside CI
+top-latency_tone latency-tone: top-build $(TOP_SCENES)/tone_latency/scene.txt
+	$(call top_run,latency_tone,tone_latency,+watchdog=2000000 +progress=1000000)
+
+top-latency_add latency-add: top-build $(TOP_SCENES)/tone_latency_add/scene.txt
+	$(call top_run,latency_add,tone_latency_add,+watchdog=2000000 +progress=1000000)
