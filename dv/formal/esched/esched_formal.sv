@@ -34,7 +34,11 @@ module esched_formal
 
   // Slot to follow, taken in every reset cycle
   input logic [ EL_STEER_W-1:0] pick_row_choice,
-  input logic [EL_OFFSET_W-1:0] pick_offset_choice
+  input logic [EL_OFFSET_W-1:0] pick_offset_choice,
+
+  // Stand-in RAM words after a cycle without a read
+  input logic          [EL_LANES-1:0][EL_ENTRY_W-1:0] entry_word_choice,
+  input mrs_dml_prod_t [         1:0]                 product_word_choice
 );
 
   logic init_q = 1'b1;

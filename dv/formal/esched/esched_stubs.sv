@@ -1,7 +1,8 @@
 // Stand-ins for the pair engine datapath
 
-// Return the address of each read one cycle later, and any word after a cycle
-// without a read, so that a read served by the wrong port or cycle shows
+// Return the address of each read one cycle later, and the word that
+// esched_free drives after a cycle without a read, so that a read served by the
+// wrong port or cycle shows
 module mrs_ram_1p #(
   parameter  int unsigned DEPTH  = 256,
   parameter  int unsigned WIDTH  = 32,
@@ -18,7 +19,7 @@ module mrs_ram_1p #(
   logic              read_q;
   logic [ADDR_W-1:0] addr_q;
 
-  (* anyseq *)logic [ WIDTH-1:0] word;
+  logic [ WIDTH-1:0] word;
 
   always_ff @(posedge clk) begin
     read_q <= en && !we;
@@ -46,7 +47,7 @@ module mrs_ram_1r1w #(
   logic              read_q;
   logic [ADDR_W-1:0] addr_q;
 
-  (* anyseq *)logic [ WIDTH-1:0] word;
+  logic [ WIDTH-1:0] word;
 
   always_ff @(posedge clk) begin
     read_q <= re;
@@ -112,3 +113,27 @@ module mrs_dmle_best
   assign best_high  = '0;
 
 endmodule
+
+// Drive the word of every stand-in RAM from free harness inputs. The RAMs
+// cannot use the anyseq attribute, because read_slang ties such a wire to x
+// and the optimizer then merges or folds it
+module esched_free
+  import mrs_pkg::*;
+  import mrs_dml_pkg::*;
+  import mrs_dmle_pkg::*;
+(
+  input logic          [EL_LANES-1:0][EL_ENTRY_W-1:0] entry_word_choice,
+  input mrs_dml_prod_t [         1:0]                 product_word_choice
+);
+
+  for (genvar k = 0; k < EL_LANES; k++) begin : g_entry
+    assign esched_formal.u_pairs.u_pairtab.g_bank[k].u_ram.word = entry_word_choice[k];
+  end
+
+  for (genvar z = 0; z < 2; z++) begin : g_product
+    assign esched_formal.u_pairs.u_store.g_bank[z].u_ram.word = product_word_choice[z];
+  end
+
+endmodule
+
+bind esched_formal esched_free u_free (.*);

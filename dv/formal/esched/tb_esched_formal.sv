@@ -24,6 +24,8 @@ module tb_esched_formal;
   logic          [             31:0] tbl_data_choice;
   logic          [   EL_STEER_W-1:0] pick_row_choice;
   logic          [  EL_OFFSET_W-1:0] pick_offset_choice;
+  logic [EL_LANES-1:0][EL_ENTRY_W-1:0] entry_word_choice;
+  mrs_dml_prod_t [1:0]                 product_word_choice;
   int                                detections = 0;
   int                                ends = 0;
   int                                ends_issued = 0;
@@ -52,7 +54,9 @@ module tb_esched_formal;
     .tbl_index_choice  (tbl_index_choice),
     .tbl_data_choice   (tbl_data_choice),
     .pick_row_choice   (pick_row_choice),
-    .pick_offset_choice(pick_offset_choice)
+    .pick_offset_choice(pick_offset_choice),
+    .entry_word_choice (entry_word_choice),
+    .product_word_choice(product_word_choice)
   );
 
   // Count detections, ends of the picked slot's detection and overlapping rounds
@@ -104,6 +108,8 @@ module tb_esched_formal;
     tbl_data_choice = $urandom;
     pick_row_choice = EL_STEER_W'($urandom);
     pick_offset_choice = ($urandom_range(3) == 0) ? '1 : EL_OFFSET_W'($urandom);
+    for (int k = 0; k < EL_LANES; k++) entry_word_choice[k] = {$urandom, $urandom};
+    for (int z = 0; z < 2; z++) product_word_choice[z] = mrs_dml_prod_t'({$urandom, $urandom});
   endtask
 
   initial begin

@@ -41,6 +41,12 @@ module snap_formal
   input logic [TBL_INDEX_W-1:0] tbl_index,
   input logic [          31:0] tbl_data,
 
+  // RAM words and calibration products of the stand-ins
+  input logic            [CH_W-1:0] map_word_choice,
+  input logic            [    31:0] cal_word_choice,
+  input logic [2:0][AXI_DATA_W-1:0] bank_word_choice,
+  input mrs_cplx_cal_t              product_choice,
+
   // Detection to follow
   input logic                  pick
 );

@@ -1,4 +1,4 @@
-// Free-running stand-ins for data blocks in the snapshot fetch proof
+// Stand-ins for data blocks in the snapshot fetch proof
 
 module mrs_ram_1r1w #(
   parameter int unsigned DEPTH = 256,
@@ -14,8 +14,9 @@ module mrs_ram_1r1w #(
   output logic [WIDTH-1:0]  rdata
 );
 
-  // Any word on every read, as slot bookkeeping never depends on data
-  (* anyseq *) logic [WIDTH-1:0] word;
+  // Take any word on every read from snap_free, as slot bookkeeping never
+  // depends on data
+  logic [WIDTH-1:0] word;
 
   assign rdata = word;
 
@@ -32,7 +33,7 @@ module mrs_snap_cal
   output mrs_cplx_cal_t                value
 );
 
-  (* anyseq *) mrs_cplx_cal_t product;
+  mrs_cplx_cal_t product;
 
   assign value = product;
 
@@ -119,3 +120,27 @@ module mrs_snap_vel
   assign out_tag    = '0;
 
 endmodule
+
+// Drive every RAM word and the calibration product from free harness inputs.
+// The words cannot carry the anyseq attribute, because read_slang ties such a
+// wire to x and the optimizer then merges or folds it
+module snap_free
+  import mrs_pkg::*;
+(
+  input logic            [CH_W-1:0] map_word_choice,
+  input logic            [    31:0] cal_word_choice,
+  input logic [2:0][AXI_DATA_W-1:0] bank_word_choice,
+  input mrs_cplx_cal_t              product_choice
+);
+
+  assign snap_formal.u_snap.u_map.word        = map_word_choice;
+  assign snap_formal.u_snap.u_cal.word        = cal_word_choice;
+  assign snap_formal.u_snap.u_cal_mul.product = product_choice;
+
+  for (genvar k = 0; k < 3; k++) begin : g_bank
+    assign snap_formal.u_snap.u_land.g_bank[k].u_bank.word = bank_word_choice[k];
+  end
+
+endmodule
+
+bind snap_formal snap_free u_free (.*);

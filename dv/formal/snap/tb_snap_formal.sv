@@ -30,9 +30,19 @@ module tb_snap_formal
   logic [TBL_INDEX_W-1:0] tbl_index;
   logic [           31:0] tbl_data;
   logic                   pick;
+  logic [2:0][AXI_DATA_W-1:0] bank_word_choice;
+  logic            [CH_W-1:0] map_word_choice;
+  logic            [    31:0] cal_word_choice;
+  mrs_cplx_cal_t              product_choice;
   int unsigned            frames;
 
   always #5 clk = !clk;
+
+  // Tie the stand-in inputs low, as this run uses the real RAMs and calibration
+  assign map_word_choice  = '0;
+  assign cal_word_choice  = '0;
+  assign bank_word_choice = '0;
+  assign product_choice   = '0;
 
   snap_formal u_harness (.*);
 

@@ -27,6 +27,10 @@ module tb_vel_formal;
   mrs_vel_req_t               req_data_choice;
   logic                       end_choice;
   logic         [  NCI_W-1:0] value_choice;
+  logic        [mrs_vel_pkg::GROUPS-1:0][mrs_vel_pkg::KEPT_WORD_W-1:0] group_word_choice = '0;
+  logic                                                 [2*NCI_W-1:0] lines_word_choice = '0;
+  logic signed             [mrs_vel_pkg::RHO_S_W+DOPPLER_FULL_W-1:0] rho_product_choice = '0;
+  logic signed                          [VEL_MU_W+DOPPLER_FULL_W-1:0] mu_product_choice = '0;
   int                         frames = 0;
   int                         passes = 0;
   int                         usable = 0;
@@ -58,7 +62,13 @@ module tb_vel_formal;
     .req_choice     (req_choice),
     .req_data_choice(req_data_choice),
     .end_choice     (end_choice),
-    .value_choice   (value_choice)
+    .value_choice   (value_choice),
+
+    // Stand-in inputs stay low, as this run uses the real RAMs and multipliers
+    .group_word_choice (group_word_choice),
+    .lines_word_choice (lines_word_choice),
+    .rho_product_choice(rho_product_choice),
+    .mu_product_choice (mu_product_choice)
   );
 
   // Count frames, passes, requests and results

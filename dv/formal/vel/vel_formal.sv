@@ -37,7 +37,13 @@ module vel_formal
   input logic                     req_choice,
   input mrs_vel_req_t             req_data_choice,
   input logic                     end_choice,
-  input logic         [NCI_W-1:0] value_choice
+  input logic         [NCI_W-1:0] value_choice,
+
+  // RAM words and products of the stand-ins
+  input logic        [GROUPS-1:0][KEPT_WORD_W-1:0] group_word_choice,
+  input logic                    [    2*NCI_W-1:0] lines_word_choice,
+  input logic signed [ RHO_S_W+DOPPLER_FULL_W-1:0] rho_product_choice,
+  input logic signed [VEL_MU_W+DOPPLER_FULL_W-1:0] mu_product_choice
 );
 
   typedef enum logic [2:0] {

@@ -1,6 +1,7 @@
-// Free-running stand-ins for the datapath of the velocity disambiguation proof
+// Stand-ins for the datapath of the velocity disambiguation proof
 
-// Any word on every read, as the pass order never depends on map entries
+// Take any word on every read from vel_free, as the pass order never depends
+// on map entries
 module mrs_ram_1p #(
   parameter  int unsigned DEPTH  = 256,
   parameter  int unsigned WIDTH  = 32,
@@ -14,7 +15,7 @@ module mrs_ram_1p #(
   output logic [ WIDTH-1:0] rdata
 );
 
-  (* anyseq *) logic [WIDTH-1:0] word;
+  logic [WIDTH-1:0] word;
 
   assign rdata = word;
 
@@ -34,7 +35,7 @@ module mrs_ram_1r1w #(
   output logic [ WIDTH-1:0] rdata
 );
 
-  (* anyseq *) logic [WIDTH-1:0] word;
+  logic [WIDTH-1:0] word;
 
   assign rdata = word;
 
@@ -52,8 +53,33 @@ module mrs_vel_mul #(
   output logic signed [P_W-1:0] p
 );
 
-  (* anyseq *) logic signed [P_W-1:0] product;
+  logic signed [P_W-1:0] product;
 
   assign p = product;
 
 endmodule
+
+// Drive every RAM word and product from free harness inputs. The stand-ins
+// cannot use the anyseq attribute, because read_slang ties such a wire to x
+// and the optimizer then merges or folds it
+module vel_free
+  import mrs_pkg::*;
+  import mrs_vel_pkg::*;
+(
+  input logic        [GROUPS-1:0][KEPT_WORD_W-1:0] group_word_choice,
+  input logic                    [    2*NCI_W-1:0] lines_word_choice,
+  input logic signed [ RHO_S_W+DOPPLER_FULL_W-1:0] rho_product_choice,
+  input logic signed [VEL_MU_W+DOPPLER_FULL_W-1:0] mu_product_choice
+);
+
+  for (genvar g = 0; g < GROUPS; g++) begin : g_group
+    assign vel_formal.u_vel.u_kept.g_group[g].u_group.word = group_word_choice[g];
+  end
+
+  assign vel_formal.u_vel.u_dilate.u_lines.word   = lines_word_choice;
+  assign vel_formal.u_vel.u_hyp.u_rho_mul.product = rho_product_choice;
+  assign vel_formal.u_vel.u_hyp.u_mu_mul.product  = mu_product_choice;
+
+endmodule
+
+bind vel_formal vel_free u_free (.*);
