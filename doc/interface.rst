@@ -957,9 +957,11 @@ The tone of a target at range bin ``b`` (fractional bins allowed), Doppler bin
 - ``TONE_ALPHA = round(2^24 b / 256)``. DC removal subtracts the line mean, so a
   tone near range bin 0 is removed with it. Keep ``b`` at 2 or more.
 - ``TONE_BETA = round(2^24 (d + 128 k) / (128 N_tx)) mod 2^24`` in TDM, with
-  ``k`` the wrap count of a target beyond the unambiguous span. The Doppler
-  stage's slot correction then removes the slot phase, so the angle comes from
-  the weights alone.
+  ``k`` the wrap count of a target beyond the unambiguous span. With the usual
+  phase-step table (``t / (128 N_tx)`` turns for slot ``t``) the Doppler stage's
+  slot correction then removes the slot phase, so the angle comes from the
+  weights alone. With other phase steps, fold the remaining slot phase into the
+  weights.
 - ``V[v] = round(G u_v / c_v)`` for the channels that the channel map uses,
   with ``u`` the calibrated steering vector that DML matches (``a`` for one
   target, ``a_1 + a_2 exp(j phi)`` for a coherent pair), ``c_v`` the calibration
@@ -1710,7 +1712,8 @@ when ``VEL_CTRL.K`` is 0, or when ``VEL_RHO_EVEN`` or ``VEL_RHO_ODD`` is below
 
 The self-test registers belong to the pending set as well. A commit is
 refused when ``CHECK_CELL.ENABLE`` is set and ``CHECK_CELL.RANGE`` is ``N_r`` or
-more, when ``CHECK_CELL.K`` is -16, or when ``TONE_CTRL.NOISE`` is above 16.
+more, and, whatever ``ENABLE`` and ``TONE_CTRL.ADD`` hold, when ``CHECK_CELL.K``
+is -16 or ``TONE_CTRL.NOISE`` is above 16.
 
 .. list-table:: Pending configuration, injected-tone self-test (writes refused while ``STATUS.ARMED`` is 1)
    :header-rows: 1
@@ -1798,6 +1801,8 @@ Meeting points
      - the generated frame is admitted first, on the slot the stream frame was waiting for; the stream frame start stays in the input buffer and asks for the next slot after the generated frame's last line
    * - ``CTRL.SELFTEST`` decided in the cycle of a stream frame's admission
      - judged on the state before the admission, so the stream frame is admitted and the generated frame follows it
+   * - ``CTRL.SELFTEST`` pending when a stream frame is aborted by a beat with the frame-start flag
+     - the generated frame is admitted first, and the flagged beat waits behind it in the input buffer
    * - ``CTRL.SELFTEST`` while a request is pending
      - no effect; one generated frame is made
    * - ``CTRL`` write with both COMMIT and SELFTEST

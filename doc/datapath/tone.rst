@@ -118,6 +118,12 @@ bytes. A signature over no beats is 0.
    * - records
      - every record of the frame as it is written to the ring, in ring order, with bits 28:0 (frame and seq) taken as zero; the summary is not included
 
+The range-cube writes come chirp by chirp (loop, then slot, or slot pair in the
+BFP format, whose unit is written after the odd slot's chirp), and within a
+chirp range block by range block. The Doppler-cube writes come pass by pass
+(range block, then slot group), and within a pass range bin ``2b`` and then
+``2b + 1``, each with Doppler bins 0 to 127 in order.
+
 A write is covered whether or not its response is an error, and whether or not
 the memory engine refused it, and a record whether or not its ring write
 fails. An aborted frame's signatures cover what it wrote before the abort. A
