@@ -526,3 +526,111 @@ the wrap counts and azimuths of the scene's targets against the scene (see
      - mutant rows m58 to m65
      - ``mutants``
      -
+
+Injected-tone self-test
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The top-level tests of the self-test check every record, summary and
+signature against the model, the self-test registers and the interrupt against
+the model and the summary, and the generated flag of every record (see
+``dv/top/README.rst``). The tone generator has a testbench of its own against an
+independent NumPy implementation. The cover points are those of
+``mrs_tone_cover`` and ``mrs_tone_sum_cover``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 18 26 26
+
+   * - Feature or corner case
+     - Specification
+     - Tests
+     - Cover points
+   * - Tone samples bit for bit: phase at alpha and beta of 0, the largest
+       values and values that wrap, full-scale weights of every sign, both
+       samples of a beat, every noise width and the seed restart, ``N_s`` of 2
+       and 256, ``N_tx`` of 1 and 12, both table sets
+     - datapath, Tone and Noise
+     - ``test-tone``, ``tone-model-check``, ``top-model``
+     - ``mrs_tone_cover.tone_noise_on``
+   * - Tone accuracy, noise off, full-scale weight (design review R35)
+     - datapath, Tone
+     - ``tone-sqnr``
+     -
+   * - Generated frame: beats of a well-formed frame for the context's
+       geometry, back-pressure, the stream held while the generator owns the
+       input, a waiting stream frame start overtaken
+     - interface, Generated frames
+     - ``test-tone``, ``test-ingest``, ``formal`` (``own:small``,
+       ``own:full``, also as SVA in the simulator), ``top-tone_command``
+     - ``mrs_tone_cover.tone_overtake``
+   * - Injection after the line checks: the saturating sum, clip flags, DC
+       removal and interference of injected lines, an aborted line
+     - datapath, Sum
+     - ``test-ingest``, ``top-tone_add``
+     - ``mrs_tone_sum_cover.tone_sum_high``, ``tone_sum_low``
+   * - Generated frames of a single target and a pair in 16-bit and BFP, in a
+       DDM frame and with elevation DML on, records bit-exact and every check
+       passing
+     - interface, Injected-tone self-test
+     - ``top-tone_gen``, ``top-tone_ddm``, ``top-tone_dmle``, ``tone-frames``
+     - ``mrs_tone_cover.tone_generated_16bit``, ``tone_generated_bfp``,
+       ``tone_generated_ddm``
+   * - Add mode on live frames in each format and mode, an interleaved velocity
+       sequence at rho 0.512 and 1/0.512 with mu 0.002, a generated frame
+       between two stream frames and the next stream frame's parity (design
+       review R31, R34)
+     - interface, Injected-tone self-test and Velocity disambiguation
+     - ``top-tone_add``, ``test-vel``
+     - ``mrs_tone_cover.tone_add_16bit``, ``tone_add_bfp``, ``tone_add_ddm``
+   * - The tone's wrap count of 0, a positive and a negative value, taken
+       without the hypothesis test, other detections of a generated frame
+       unresolved, no kept-map use in a generated frame (design review R31)
+     - datapath, Wrap count of the tone; Kept map and tag
+     - ``top-tone_vel``, ``top-tone_add``, ``test-vel``, ``formal``
+       (``vel:prove``)
+     - ``mrs_tone_cover.tone_k_nonzero``
+   * - Request at each meeting point: during a stream frame, against a waiting
+       frame start, with two frames in flight, twice, with a commit, before
+       the first commit
+     - interface, Meeting points
+     - ``top-tone_command``, ``test-ctrl``, ``test-ingest``
+     - ``mrs_tone_cover.tone_request_idle``, ``tone_request_in_frame``,
+       ``tone_request_pending``, ``tone_overtake``, ``tone_wait_two_frames``
+   * - Signatures of the range-cube, Doppler-cube and record writes, each
+       compare passing and failing, ``STT_STATUS`` and the signature
+       registers, ``IRQ_STATUS.SELFTEST``
+     - datapath, Signatures
+     - ``top-tone_gen``, ``top-tone_fail``, ``test-mem``, ``test-pcw``,
+       ``top-model``
+     - ``mrs_tone_cover.g_sig[*].passed``, ``g_sig[*].failed``
+   * - Tone-cell check: passed, failed (wrong cell, azimuth, SNR), not made
+       because aborted and because the overflow dropped the tone (design
+       review R33)
+     - datapath, Tone-cell check
+     - ``top-tone_fail``, ``top-tone_notmade``, ``test-pcw``, ``test-cfar``
+     - ``mrs_tone_cover.tone_cell_passed``, ``tone_cell_failed``,
+       ``tone_cell_aborted``, ``tone_cell_dropped``
+   * - The generated flag on every record of a generated frame and on no
+       record of a stream frame (design review R32)
+     - interface, Descriptor ring
+     - every ``top-tone_*`` test, ``test-pcw``
+     -
+   * - Commit checks: the tone cell at or past ``N_r`` with the check enabled,
+       ``K`` of -16, ``NOISE`` above 16, and the accepted limits
+     - interface, Registers
+     - ``top-tone_commit``, ``test-ctrl``
+     -
+   * - Either reset with a request pending and during a generated frame, an
+       access in the first cycle after it
+     - interface, Injected-tone self-test (Reset)
+     - ``top-tone_resets``, ``test-ingest``, ``test-tone``, ``test-ctrl``
+     -
+   * - How much of the chain the self-test sees: the mutant rows of the
+       datapath units against a short set of generated frames
+     - interface, Signatures and checks
+     - ``fault-detect``
+     -
+   * - Deliberate faults in the lines that the self-test changed
+     - mutant rows m66 to m73
+     - ``mutants``
+     -
