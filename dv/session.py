@@ -22,10 +22,10 @@ def stop_on_signals():
     signal.signal(signal.SIGTERM, stop)
 
 
-def run(args, log, timeout, cwd=None):
+def run(args, log, timeout, cwd=None, env=None):
     """Run args with its output in the open file log. Return the exit code, or
     None when the time limit ended the job and everything it started."""
-    process = subprocess.Popen(args, cwd=cwd, stdout=log, stderr=subprocess.STDOUT,
+    process = subprocess.Popen(args, cwd=cwd, env=env, stdout=log, stderr=subprocess.STDOUT,
                                start_new_session=True)
     RUNNING.add(process.pid)
     try:

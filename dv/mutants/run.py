@@ -2,6 +2,7 @@
 """Apply each mutant of the table to a copy of the project and run its test."""
 
 import argparse
+import os
 import re
 import shutil
 import subprocess
@@ -40,6 +41,18 @@ def run_one(row, work, timeout):
     return row, status, tail, time.monotonic() - start
 
 
+def compiler_cache(work):
+    """Environment that lets the copies share compiled objects. The copies differ
+    in one line of one module, so most of the simulator's C++ of a unit test is
+    the same in every copy of that unit. Paths below the work folder are taken
+    as relative, so that the copies hit each other's objects."""
+    env = dict(os.environ)
+    if shutil.which("ccache"):
+        env.update(OBJCACHE="ccache", CCACHE_DIR=str(work.resolve() / "ccache"), CCACHE_BASEDIR=str(work.resolve()),
+                   CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+    return env
+
+
 def try_one(row, work, timeout):
     copy = work / row["id"]
     if copy.exists():
@@ -67,7 +80,7 @@ def try_one(row, work, timeout):
     log = copy / "test.log"
     with log.open("wb") as sink:
         returncode = session.run(["make", row["test"], f"BUILD={copy / 'build'}", "JOBS=2"], sink,
-                                 timeout, cwd=copy)
+                                 timeout, cwd=copy, env=compiler_cache(work))
     if returncode is None:
         return "timeout", ""
     with log.open("rb") as source:
