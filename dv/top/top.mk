@@ -333,7 +333,6 @@ TOP_TONE_CI_TESTS := tone_gen tone_ddm tone_dmle tone_vel tone_add tone_command 
                      tone_fail tone_resets tone_commit
 TOP_CI_TESTS      += $(TOP_TONE_CI_TESTS)
 TOP_TESTS         += $(addprefix top-,$(TOP_TONE_CI_TESTS))
-TOP_KNOWN_FAIL    += tone_vel tone_add
 
 TOP_TONE_SCENES   := tone_gen tone_ddm tone_dmle tone_vel tone_add tone_command tone_notmade \
                      tone_fail tone_commit tone_frames tone_latency tone_latency_add
