@@ -18,7 +18,8 @@ GATE_RUNS         ?= 3
 GATE_PROGRESS     ?= 100000
 GATE_RESET_CYCLES ?= 1 4
 
-GATE_HARNESS_SRC  := dv/harness/mrs_tb.cpp dv/top/mrs_top_test.cpp $(wildcard dv/model/mrs_*.cpp)
+GATE_HARNESS_SRC  := dv/harness/mrs_tb.cpp dv/top/mrs_top_test.cpp dv/top/mrs_top_tone.cpp \
+                     dv/top/mrs_top_selftest.cpp $(wildcard dv/model/mrs_*.cpp)
 GATE_HEADERS      := $(wildcard dv/model/*.h dv/harness/*.h)
 GATE_VL_FLAGS      = --cc --exe --build -j $(GATE_JOBS) --x-assign unique --x-initial unique \
                      -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) \
