@@ -251,3 +251,31 @@ changed by these results. None of these issues corrupts data or hangs the block.
        end, with its longest top-level tests (``top-vel_overflow`` and
        ``top-ddm_geometry``) near the end of it. On a machine with two cores it
        will take much longer.
+   * - Tone unit testbench after a reset
+     - Two cases of ``test-tone`` request tone samples in the first cycle after
+       a reset with the weights written before it. The specification leaves
+       table contents undefined after a reset, and the cases pass because the
+       simulation model of the RAM keeps them.
+   * - Velocity proof in the simulator
+     - ``make formal-sim`` of the velocity proof harness (``vel``) ends with
+       425,502 failed concurrent assertions in the simulator, with the harness
+       of release 1.4 as with the current one, while Verilator runs the same
+       files and properties with no failure and ``make formal`` proves them.
+       This was not traced. ``formal-sim`` is not part of CI.
+   * - Order of a request and a frame start in the model
+     - The model serves a self-test request when the APB write completes, and
+       the block a few cycles later. A stream frame start accepted within those
+       cycles can be admitted in a different order by the two, so the
+       top-level tests keep a request and a frame start apart.
+   * - Port signatures in the harness and refused writes
+     - The harness checks the range-cube, Doppler-cube and record signatures
+       of every frame with the tone on against the write data it sees at the
+       AXI port. A write that the memory engine refuses never reaches the port
+       but is part of the signature, so that check would disagree in a frame
+       with an ownership error. No test makes such a frame, and the block's
+       own signature registers are checked against the model in every case.
+   * - Tone path in ingest
+     - In a frame with the tone on, a beat reaches the line buffer 19 cycles
+       after it is judged instead of 1, so a frame of short lines can run a
+       little slower than the same frame with the tone off. Frames with the
+       tone off keep the timing of release 1.4.

@@ -7,7 +7,9 @@ CFAR and writes a point cloud into a descriptor ring. Every detection gets a
 deterministic maximum-likelihood (DML) azimuth estimate for one or two targets
 over 256 calibrated steering vectors, and a frame can also ask for a DML
 elevation estimate of one or two targets over 64 vectors of an elevation column
-and for velocity disambiguation across interleaved frames.
+and for velocity disambiguation across interleaved frames. An injected-tone
+self-test lets software check the whole chain with a synthetic target, in
+frames of its own or added to live frames.
 The block runs on one clock and is written in SystemVerilog for a 600 MHz
 target on ASAP7.
 
@@ -16,11 +18,12 @@ target on ASAP7.
   samples  ──> ingest ──> range FFT ──┐                              │        ▲
                (DC, clip,  (window,   │                         ┌────┴────────┴──┐
                interference) 256 pt)  │                         │ sequencer and  │
-                                      ▼                         │ registers      │
-                              ┌──────────────┐   AXI4 256-bit   └───────┬────────┘
-                              │ cube memory  │ <──────────────> LPDDR5  │ contexts,
-                              │ engine and   │                          │ stage start
-                              │ port guard   │                          ▼ and release
+                 ▲                    ▼                         │ registers      │
+  tone generator ┘            ┌──────────────┐   AXI4 256-bit   └───────┬────────┘
+  (generated frames,          │ cube memory  │ <──────────────> LPDDR5  │ contexts,
+   tone and noise)            │ engine, port │                          │ stage start
+                              │ guard, cube  │                          ▼ and release
+                              │ signatures   │
                               └──────────────┘
         range cube ──> Doppler ──> Doppler cube       NCI map ──> CFAR ──────> detection list
                        (2 x 128 pt, TDM phase,                   (CA/OS, local     (with wrap
@@ -99,9 +102,22 @@ target on ASAP7.
   beamformer and every DML unit see the snapshot of the unwrapped velocity.
   Records carry the unwrapped Doppler index and resolved and weak flags, and
   the summary counts the resolved records. The ratio of the loop periods and
-  the range migration are programmed for even and odd frame numbers, so one
-  configuration serves the whole sequence. Frames with the feature off, in
+  the range migration are programmed for even and odd stream frame counts, so
+  one configuration serves the whole sequence. Frames with the feature off, in
   either MIMO mode and cube format, are bit-exact with release 1.3.
+- Injected-tone self-test: a new tone generator makes the samples of a point
+  target or a pair (weights per virtual channel, exact phase, a quarter-wave
+  sine with first-order correction, optional noise from a seeded generator),
+  and ingest adds them after its line checks, so every stage of the chain sees
+  them. Software requests a generated frame with `CTRL.SELFTEST`, which the
+  block takes from the generator instead of the stream at the next frame
+  boundary, or adds the tone to live frames with `TONE_CTRL.ADD`. The block
+  keeps CRC-32 signatures of every frame's range-cube, Doppler-cube and record
+  writes, compares them with expected values, checks the records at the tone
+  cell, reports the outcomes in the summary and `STT_STATUS`, and raises an
+  interrupt on a failure. Records of generated frames carry a flag, and
+  velocity disambiguation counts stream frames only. Frames with the tone off,
+  in sequences without generated frames, are bit-exact with release 1.4.
 
 The specification is in `doc/interface.rst` (ports, registers, memory and ring
 layouts) and `doc/datapath.rst` (the arithmetic of every unit). The register
