@@ -236,3 +236,48 @@ before design work.
      - ``test-vel``, ``vel-model-check`` and ``test-pcw`` (d_s = -64 with k = -15)
 
 Checked and found consistent: the residual rotation frac(128 k phi_t) equals k t / N_tx turns for the usual phase-step table and cancels the slot error, a 3 x 3 dilation covers the rounding of rho D and of the migration for rho up to 2, 14 fraction bits of rho, the detection-stage additions of about 0.16 M cycles, the rotation in snapshot fetch under DML1's 256 cycles per detection, the kept map of 512 kbit, the stale-map rule after a reset, an abort, a frame with the feature off or a DDM frame, the kept map touched only by the detection stage, the NCI map released after the dilation pass, overflow passes before disambiguation, the rotation after the BFP decode, and the single-target figure at a good ratio.
+
+Injected-tone self-test
+-----------------------
+
+The change that adds the injected-tone self-test was reviewed in the same way,
+with a NumPy check of the hypothesis rule and of the tone's accuracy against the
+size of its sine table, and the five rows were fixed in the specification before
+design work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 38 8 27 22
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R31
+     - The snapshot rotation of velocity disambiguation was never exercised by a self-test: generated frames ran with the feature off, and an added tone was resolved to k = 0, so a stuck bit in its sine table or multiplier went unseen. In add mode with rho = 0.512 and mu = 0.002 (which keep the specification's rule) and K = 15, a tone at Doppler bin -15 was resolved by its own previous peak to k = -4 (D = -527), rotated by t / 3 turns per slot, and failed the cell check in every other frame on a healthy block.
+     - high
+     - In a frame with the tone on and the feature on, the detection at the tone cell takes the programmed wrap count ``CHECK_CELL.K`` as resolved, without the hypothesis test, and software programs beta for the unwrapped bin, so the rotation is covered by the records signature and the cell check. Other detections of a generated frame are unresolved, and generated frames never touch the kept map.
+     - ``top-tone_vel`` (generated frames with a wrap count of 0, a positive and a negative value, records and signatures against the model), ``top-tone_add`` (add mode on an interleaved sequence at rho 0.512 and 1/0.512 with mu 0.002, every tone record resolved with its wrap count and its check passing), the fault-detection run of the mutant rows in snapshot fetch
+   * - R32
+     - Records of a generated frame carried no flag, only the frame context and the summary did. Software that consumes records on the coalesced record interrupt passed a synthetic pair to tracking before the summary arrived.
+     - medium
+     - Every record of a generated frame has the generated flag in bit 224.
+     - ``top-tone_gen`` and ``top-tone_add`` (the flag on every record of a generated frame and on no record of a stream frame), ``test-pcw``
+   * - R33
+     - In add mode, a dense live frame whose overflow selection dropped the tone's detection, or a live frame aborted by a stream glitch, was reported as a failed self-test with an interrupt, like a datapath fault.
+     - medium
+     - The cell check has four outcomes (passed, failed, not made because the frame was aborted, not made because the overflow dropped the tone), and CFAR notes whether the tone cell was detected and kept. Only a failure sets ``IRQ_STATUS.SELFTEST``.
+     - ``top-tone_notmade`` (list overflow that drops the tone and an aborted frame in add mode, both not made with their reason and no interrupt, against the model), ``test-cfar``, ``test-pcw``
+   * - R34
+     - The velocity section still tagged the kept map with the frame number and called it unusable after a frame with the feature off in between, while the self-test section let a stream frame use the map across a generated frame. RTL and model written from different sections would disagree on frame n + 2 after stream frame n and generated frame n + 1.
+     - low
+     - The kept map is tagged with the stream frame count, and its adjacency and the rho and mu parity follow that count. The velocity section and the errors table say that generated frames do not count.
+     - ``top-tone_add`` (a generated frame between two interleaved stream frames, the next stream frame resolved with the right parity, against the model), ``test-vel``
+   * - R35
+     - A single sine lookup that reaches the tone's 85 dB target needs 2^16 points per turn (83.5 dB at 2^15 and 86.7 dB at 2^16 with 16-bit entries), a table of at least 256 kbit that the budget left out.
+     - low
+     - The tone uses the Doppler stage's quarter-wave table of 257 entries with its first-order correction, and the budget counts its multiplies.
+     - ``tone-sqnr`` (at least 85 dB with the noise off and a full-scale weight)
+
+Checked and found consistent: the generated frame's duration (6,291,456 samples, 10.5 ms at one sample per cycle), the rates of the generator, ingest and range FFT, CRC-32 over 256 bits at one beat per cycle, the frame latency of a generated frame and with add mode on, one signature accumulator per stage with the result kept with the slot until the summary, deterministic signatures in the 16-bit and BFP formats, in DDM and with an odd ``N_tx``, the request waiting behind a live frame in progress or a frame start waiting for admission, two frames in flight, the reset of a pending request, DDM transmit codes through the weights, a snapshot read error on the tone's record failing the check, outstanding writes, and the rho and mu parity over stream frames.
