@@ -75,6 +75,7 @@ include tools/tools.mk
 include dv/model/dmle.mk
 include dv/model/vel.mk
 include dv/model/tone.mk
+include dv/mutants/selftest.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 

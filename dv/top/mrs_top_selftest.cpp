@@ -81,7 +81,7 @@ struct Step {
 
 struct Plan {
   std::map<uint32_t, uint32_t> tables;
-  std::map<uint32_t, bool> pair;
+  std::map<uint32_t, bool> pair, el_pair;
   std::vector<Step> steps;
 
   bool load(const std::string &dir) {
@@ -92,13 +92,14 @@ struct Plan {
       std::string kind, key;
       fields >> kind;
       if (kind == "config") {
-        uint32_t index, set, range, doppler, is_pair;
+        uint32_t index, set, range, doppler, is_pair, is_el_pair;
         int32_t k;
         double az;
         fields >> index >> key >> set >> key >> range >> key >> doppler >> key >> k >> key >> az >>
-            key >> is_pair;
+            key >> is_pair >> key >> is_el_pair;
         tables[index] = set;
         pair[index] = is_pair != 0;
+        el_pair[index] = is_el_pair != 0;
       } else if (kind == "plan") {
         fields >> key;
         if (key != "generated") continue;
@@ -111,7 +112,7 @@ struct Plan {
   }
 };
 
-std::string describe(const Config &config, bool pair) {
+std::string describe(const Config &config, bool pair, bool el_pair) {
   std::string text = config_word(config, MRS_CFG_MIMO_MODE) & 1 ? "DDM" : "TDM";
   text += config_word(config, MRS_CFG_CUBE_FORMAT) & 1 ? " BFP" : " 16-bit";
   if (config_word(config, MRS_CFG_DMLE_CTRL) & 1) text += ", elevation DML";
@@ -120,7 +121,8 @@ std::string describe(const Config &config, bool pair) {
     if (k & 0x10) k -= 32;
     text += ", velocity k " + std::to_string(k);
   }
-  return text + (pair ? ", pair" : ", single");
+  text += pair ? ", pair" : ", single";
+  return text + (el_pair ? " with an elevation pair" : "");
 }
 
 // Block and model bring-up
@@ -242,8 +244,8 @@ bool wait_done(Testbench &tb, uint32_t before, uint64_t limit) {
 }  // namespace
 
 // Generated frames of the scene with the expected signatures of the reference
-// model. Every check must pass on the product; the closing line tells whether
-// the block itself reported a failed check
+// model. Every check must pass on the product, and the closing line tells
+// whether the block itself reported a failed check
 void test_selftest(Testbench &tb, const Scene &scene, const std::string &dir, int argc, char **argv) {
   const uint64_t frame_limit = std::stoull(plusarg(argc, argv, "frame_limit", "3000000"));
   tb.settings().selftest_check = false;
@@ -285,7 +287,7 @@ void test_selftest(Testbench &tb, const Scene &scene, const std::string &dir, in
     const uint32_t before = tb.apb_read(MRS_REG_CNT_FRAMES_DONE, 0);
     const uint64_t start = tb.now();
     std::printf("generated frame %u: configuration %u (%s), seed %s, expected %s %s %s\n", frame,
-                step.config, describe(config, plan.pair[step.config]).c_str(), hex(step.seed).c_str(),
+                step.config, describe(config, plan.pair[step.config], plan.el_pair[step.config]).c_str(), hex(step.seed).c_str(),
                 hex(expected[0]).c_str(), hex(expected[1]).c_str(), hex(expected[2]).c_str());
     tb.request_selftest(0);
     if (!wait_done(tb, before, frame_limit)) {
