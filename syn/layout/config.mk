@@ -35,6 +35,10 @@ export HOLD_SLACK_MARGIN = 10
 # The range FFT places 77 register files in nine columns, and at 30% the router
 # could not clear the vias at their pin edges in 38 um channels, so it gets 25%.
 CORE_UTILIZATION_range_fft = 25
+
+# The writer has 2,529 port bits and few cells, and at 30% its die edge left
+# fewer pin positions than ports, so it gets 25% for the pins.
+CORE_UTILIZATION_pcw = 25
 export CORE_UTILIZATION  = $(or $(CORE_UTILIZATION_$(UNIT_NAME)),30)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
