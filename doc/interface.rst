@@ -1364,8 +1364,8 @@ decided in the first cycle after the reset (see `Resets`_).
    * - 0x000
      - ``ID``
      - RO
-     - 0x4D520104
-     - bits 31:16 block identifier 0x4D52, 15:8 major version 1, 7:0 minor version 4
+     - 0x4D520105
+     - bits 31:16 block identifier 0x4D52, 15:8 major version 1, 7:0 minor version 5
    * - 0x004
      - ``CTRL``
      - RW

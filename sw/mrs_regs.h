@@ -17,7 +17,7 @@
 
 /* Control and status */
 #define MRS_ID_OFFSET                 0x000u
-#define MRS_ID_RESET                  0x4D520104u
+#define MRS_ID_RESET                  0x4D520105u
 #define MRS_ID_BLOCK_SHIFT            16u
 #define MRS_ID_BLOCK_MASK             0xFFFFu
 #define MRS_ID_MAJOR_SHIFT            8u

@@ -10,7 +10,7 @@ module tb_gate_xstart;
   localparam logic [15:0] RegIrqEnable = 16'h010;
   localparam logic [15:0] RegRingHead = 16'h030;
   localparam logic [15:0] RegCubeFormat = 16'h160;
-  localparam logic [31:0] IdValue = 32'h4D52_0104;
+  localparam logic [31:0] IdValue = 32'h4D52_0105;
   localparam int IdleCycles = 2000;
 
   logic         clk;

@@ -695,7 +695,7 @@ def check_block_registers(lib, cfg, small, large):
     print("block model: CUBE_FORMAT, CNT_FORMAT_ERRORS and ID registers")
     model = BlockModel(lib, cfg, small, large)
     value, error = model.read(0x000)
-    check(value == 0x4D520104 and not error, "ID reads 0x%08X" % value)
+    check(value == 0x4D520105 and not error, "ID reads 0x%08X" % value)
     fresh = BlockModel.__new__(BlockModel)
     fresh.lib, fresh.handle, fresh.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
     check(fresh.read(0x160) == (0, 0), "CUBE_FORMAT resets to 0")
@@ -1838,7 +1838,7 @@ def check_ddm_registers(lib):
     print("block model: DDM registers and commit rule")
     model = BlockModel.__new__(BlockModel)
     model.lib, model.handle, model.refused = lib, ctypes.c_void_p(lib.mrs_model_new()), 0
-    check(model.read(0x000) == (0x4D520104, 0), "ID 0x4D520104")
+    check(model.read(0x000) == (0x4D520105, 0), "ID 0x4D520105")
     check([model.read(a) for a in (0x164, 0x168, 0x16C)] == [(0, 0), (1, 0), (0x400, 0)],
           "MIMO_MODE, N_DDM, DDM_WEAK reset to 0, 1, 0x0400")
     for addr in (0x164, 0x168, 0x16C):

@@ -14,7 +14,7 @@ using namespace mrs;
 
 namespace {
 
-const uint32_t kId = 0x4D520104;
+const uint32_t kId = 0x4D520105;
 
 const uint32_t kCfgReset[MRS_CFG_WORDS] = {
     12, 128, 256, 256, 256, 0xFE, 0x3F, 0, 0x12084110, 0x0A00, 1311, 342, 16384, 2048, 0,

@@ -27,7 +27,7 @@ using mrs_tb::summary_velocity;
 namespace {
 
 const uint64_t kRingBase = 0x20000000;
-const uint32_t kId = 0x4D520104;
+const uint32_t kId = 0x4D520105;
 std::vector<uint32_t> reset_list;
 uint32_t elevation_pairs_needed = 0;
 const uint32_t kStatusModelMask = 0x183;

@@ -118,7 +118,7 @@ package mrs_ctrl_pkg;
   localparam mrs_reg_addr_t REG_VEL_WEAK = reg_word('h1DC);
 
   // Fixed values
-  localparam logic [31:0] BLOCK_ID = 32'h4D52_0104;
+  localparam logic [31:0] BLOCK_ID = 32'h4D52_0105;
 
   // CTRL fields
   localparam int unsigned CTRL_COMMIT = 0;

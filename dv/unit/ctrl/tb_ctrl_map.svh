@@ -83,7 +83,7 @@ localparam logic [15:0] A_VEL_LAST = A_VEL_WEAK;
 localparam int unsigned N_WORDS = 'h78;
 
 // ID value and error status bits
-localparam logic [31:0] ID_EXP = 32'h4D52_0104;
+localparam logic [31:0] ID_EXP = 32'h4D52_0105;
 localparam int ERR_BITS = 10;
 localparam logic [31:0] ERR_ALL = 32'h3FF;
 localparam int E_FORMAT = 9;
