@@ -52,16 +52,18 @@ changed by these results. None of these issues corrupts data or hangs the block.
        cube format, one in DDM and one with elevation DML (``make gate-test``,
        two frames each, side by side). Longer cases were not run on the
        netlist, and the elevation case has one pair in each frame.
-   * - Whole-block synthesis at medium effort
-     - ``make synth SYNTH_EFFORT=medium`` missed 600 MHz by 7.7 ps on the low
-       partial product of a Doppler twiddle rotation at release 1.2, after two
-       attempts (the range FFT twiddle multiply, then the APB request, the CFAR
-       multiplier, the port guard and the Doppler rotations). It was not run
-       again for release 1.3. At high effort, the default, the block with
-       elevation DML meets by 27.7 ps by the estimate and 28 ps by the summary
-       of synthesis (``make synth``). Every unit meets in its own run and in
-       layout, and the elevation unit's synthesis meets by only 1.9 ps, with
-       its latest paths in the dot-product multipliers of the pair lanes.
+   * - Whole-block synthesis at the default effort
+     - ``make synth`` on d368ec1 (release 1.5 RTL but for the ID value) misses
+       600 MHz by 6.2 ps by the layout estimate and 6 ps by the summary, on the
+       port-to-port reset gate from ``axi_rst_n`` to ``m_axi_wvalid`` and
+       ``m_axi_awvalid`` (see the next rows). Every register path meets, the
+       latest by 1.7 ps (a DML2 lane multiplier). At medium effort the same RTL
+       meets by 0.6 ps by the estimate and 5 ps by the summary
+       (``make synth SYNTH_EFFORT=medium``), with the reset gate at +49 ps. The
+       high-effort run made no second build at medium effort (its note says
+       that it leaves further builds out for a block with repeated modules),
+       so it kept the worse netlist. Only one run of each effort was made for
+       this release.
    * - Published synthesis figure of release 1.1
      - Release 1.1 gave the whole block as met by +0.02 ps. That figure was
        the layout estimate alone, and the summary of synthesis for the same
@@ -72,7 +74,8 @@ changed by these results. None of these issues corrupts data or hangs the block.
      - The specified gate from ``axi_rst_n`` to the AXI VALID and READY outputs
        is a port-to-port path with 296 ps under the SDC's port budgets. Its
        slack moves between +65 and -86 ps from one synthesis run to the next
-       without any change of the guard, because the RTL is already one gate.
+       without any change of the guard, because the RTL is already one gate. At
+       release 1.5 it is -6.2 ps at high effort and +49 ps at medium effort.
    * - Adds wider than 32 bits
      - The NCI accumulator of the Doppler unit has adds of 33 to 39 bits in
        one stage, and the final carry chains of three multipliers in the DDM
@@ -148,9 +151,10 @@ changed by these results. None of these issues corrupts data or hangs the block.
        68.2 ps of slack). The elevation unit uses the pipelined multiplier of
        the DML units for the same step.
    * - Hold margin of two angle units
-     - dml2 ends layout with 8.7 ps and dmle with 9.3 ps of hold slack at the
-       fast corner, below the 10 ps that hold repair aims for, on the path from
-       a lane's dot-product sum to its pair-fit register.
+     - In the layouts of release 1.5, dml2 ends with 5.9 ps and dmle with 9.7
+       ps of hold slack at the fast corner, below the 10 ps that hold repair
+       aims for: dml2 on the gain shift register of a pair lane, dmle on the
+       path from a lane's dot-product sum to its pair-fit register.
    * - Velocity candidate test and a low CFAR noise estimate
      - A hypothesis is a candidate when its kept-map entry exceeds the
        detection's CFAR noise estimate by ``VEL_CAND``. With few chirp loops
@@ -219,38 +223,65 @@ changed by these results. None of these issues corrupts data or hangs the block.
        two passes add 159,900 cycles to the detection stage. The scenes differ
        (each cell has its own power and slot phases), and the difference was
        not explained further.
-   * - Figures not measured again for release 1.4
-     - Ten full-size latency runs with velocity disambiguation off
-       (``latency``, ``latency-bfp``, ``latency-cap-bfp``, ``latency-ddm``,
+   * - Figures not measured again for release 1.5
+     - The ten full-size latency runs with the self-test off (``latency``,
+       ``latency-bfp``, ``latency-cap-bfp``, ``latency-ddm``,
        ``latency-ddm-bfp``, ``latency-cap-ddm``, ``latency-dmle``,
-       ``latency-dmle-bfp``, ``latency-dmle-ddm``, ``latency-cap-dmle``) and the
-       DDM and elevation DML cases of ``make gate-test`` on the new netlist.
-       Each latency run took about half an hour on the shared machine, and
-       they did not fit beside the layouts, the velocity runs and CI. Their
-       figures are those of release 1.3.
-   * - Units not laid out on the velocity package
-     - bf, dml1, dml2, dmle, doppler, range_fft, mem and ingest were not laid
-       out again. Their RTL did not change, but the shared package did (the
-       frame context and the record and summary types gained the velocity
-       fields, which these units do not read). ``make synth`` of the whole
-       block meets with them by 27.2 ps.
-   * - Snapshot unit synthesis margin
-     - ``make synth-unit UNIT=snap`` meets by 0.1 ps on 8ded76a, after the
-       demultiplexer's twiddle registers were copied per group of four lanes
-       (it missed by 8.6 ps after the velocity rotation grew the unit). Its
-       worst path starts at a pin of the memory unit, whose time the unit run
-       guesses, and the DDM lane paths follow at 1.3 ps. Layout meets by 127.8
-       ps.
+       ``latency-dmle-bfp``, ``latency-dmle-ddm``, ``latency-cap-dmle``),
+       ``latency-cap-vel``, ``latency-vel-bfp``, the RTL figures ``sqnr``,
+       ``dml-psnr``, ``dml-single``, ``dml-pair``, ``dml-sweep``,
+       ``doppler-rate`` and ``doppler-rate-bfp``, the cycles per detection of
+       ``test-snap`` and ``test-dmle``, and the model figures (``sqnr-bfp``,
+       ``dml-*-bfp``, ``dml-*-ddm``, ``ddm-rotation``, ``dmle-*`` and
+       ``vel-*``) were not run again. The layouts, the whole-block and unit
+       synthesis runs and CI filled the machine for the release, and each
+       latency run takes half an hour or more. Their rows keep the figures of
+       earlier releases. Frames with the tone off give the records of release
+       1.4 bit for bit in every older top-level test, and the model's
+       arithmetic outside the self-test did not change.
+   * - Self-test figures not measured
+     - ``make fault-detect`` ran 2 of its 53 rows (m14 in the CFAR selection
+       pass and m19 in the Doppler saturation flag), and the block's own
+       checks passed on both, because the short generated frames reach
+       neither list overflow nor saturation. A row takes about ten minutes, so
+       the whole run (about nine hours of one core) was not made, and the 80%
+       target is open. Frames that saturate or overflow the list would likely
+       raise the share. ``make latency-tone`` and ``make latency-add`` were
+       started but did not finish within the release (see the results table).
+   * - Gate-level runs of release 1.5
+     - ``make gate-xstart`` passed on the netlist of d368ec1. ``make gate-test``
+       was not run on that netlist, and its generated-frame case
+       (``GATE_TEST=tone_commit GATE_SCENES=tone_commit GATE_ARGS=``), about
+       25 minutes of one core on the RTL's 316,134 cycles, was not run at all.
+   * - Snapshot unit synthesis
+     - ``make synth-unit UNIT=snap`` misses 600 MHz by 1.8 ps on d368ec1, on
+       the high partial product of a DDM lane's k1 multiply (``sum_ab_q`` to
+       ``k1_high_q``, an 18 by 9 multiply in one stage whose operand drives 18
+       loads). The lane's RTL is that of release 1.4, where the unit met by 0.1
+       ps after the twiddle registers were copied per group of four lanes, so
+       the miss comes from the rest of the unit moving. One run was made, and
+       the RTL was not changed again for the release. The synthesis run inside
+       ``make pnr`` estimated +12 ps for the unit kept whole.
    * - CI run time
-     - ``.ci/run`` took 2,157 s on an eight-core machine with an empty HOME
-       (commit e7ea6f3), against the half-hour aim, with its stages side by
-       side: coverage 2,153 s on every core, mutants 1,317 s and formal 225 s
-       at lower priority. A full-size latency run shared the machine at lower
-       priority during the whole run, so this is not an idle-machine figure,
-       and none was measured for this release. The coverage stage sets the
-       end, with its longest top-level tests (``top-vel_overflow`` and
-       ``top-ddm_geometry``) near the end of it. On a machine with two cores it
-       will take much longer.
+     - ``.ci/run`` took 4,891 s on commit d368ec1 with an empty HOME, against
+       the half-hour aim, with its stages side by side: coverage 4,884 s,
+       mutants 3,295 s, formal 357 s. Layouts, whole-block synthesis and
+       latency runs kept the load of the eight-core machine between 20 and 35
+       during the whole run, so this is no idle-machine figure, and none was
+       measured for this release. Release 1.4 took 2,384 s on a nearly idle
+       machine, and release 1.5 adds eleven top-level tests, eight mutant rows
+       and two proofs. The mutant copies now share a compiler cache, which
+       saves the simulator's run-time objects of each copy (about a tenth of a
+       row), and no check, test, proof or row was dropped. The coverage stage
+       still sets the end, with its longest top-level tests
+       (``top-ddm_geometry``, ``top-ddm_errors``, ``top-resets``) and the
+       top-level build before them.
+   * - Add-mode cover points in the BFP format and DDM
+     - The ``.ci/run`` of d368ec1 hit 98 of the 100 cover points: no CI test
+       added the tone to a stream frame in the BFP format or in DDM
+       (``mrs_tone_cover.tone_add_bfp`` and ``tone_add_ddm``). The aborted
+       add-mode frame of ``top-tone_notmade`` is now a BFP frame in DDM, which
+       starts a detection stage with both settings.
    * - Tone unit testbench after a reset
      - Two cases of ``test-tone`` request tone samples in the first cycle after
        a reset with the weights written before it. The specification leaves

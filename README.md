@@ -157,45 +157,45 @@ Other targets measure the figures below or run longer checks: `sqnr`,
 `dmle-pair-ddm`, `dmle-thresholds`, `latency-dmle`, `latency-dmle-bfp`,
 `latency-dmle-ddm`, `latency-cap-dmle`, `vel-wrap`, `vel-wrap-bfp`, `vel-strong`,
 `vel-dml-single`, `vel-dml-pair`, `latency-vel`, `latency-vel-bfp`,
-`latency-cap-vel`, `top-resets-all`, `top-model-full`, `synth`,
+`latency-cap-vel`, `tone-sqnr`, `tone-frames`, `latency-tone`, `latency-add`,
+`fault-detect`, `top-resets-all`, `top-model-full`, `synth`,
 `synth-unit UNIT=<unit>`, `pnr UNIT=<unit>`, `equiv UNIT=<unit>`, `gate-test`
 and `gate-xstart`.
 
 ## Layout
 
-The block has about 1,170,000 cells, so layout takes it unit by unit, every unit
+The block has about 1,200,000 cells, so layout takes it unit by unit, every unit
 at full size, from one configuration and one SDC file (`syn/layout/config.mk`
 and `syn/mrs_top.sdc`). Each unit is synthesized in its place inside `mrs_top`
 and laid out alone, with the block's port budgets on its ports. The range FFT
-is laid out at 25% utilization and the other units at 30%. The whole block is
-synthesized and timed by `make synth`. See `syn/layout/README.rst`.
+and the writer are laid out at 25% utilization, the range FFT for the routing
+channels between its register files and the writer for the pin positions of
+its ports, and the other units at 30%. The whole block is synthesized and timed
+by `make synth`. See `syn/layout/README.rst`.
 
-Every unit was laid out at full size by `make pnr UNIT=<unit>` and compared with
-its RTL by `make equiv UNIT=<unit>`. Every net is routed in every unit. Slack is
-in ps, at the slow (WC) and fast (BC) corners of ASAP7. The commit column names
-the commit that was laid out. The velocity disambiguation unit and the four
-units that it changed (cfar, snap, ctrl, pcw) were laid out for this release.
-The other eight were not laid out again: their RTL and the shared blocks they
-use have not changed since their commits, but the shared package has, because
-the frame context and the record and summary types gained the velocity fields,
-which those units do not read. `make synth` of the whole block covers them
-before layout.
+Every unit, the new tone generator included, was laid out again for release
+1.5 by `make pnr UNIT=<unit>` and compared with its RTL by
+`make equiv UNIT=<unit>`. Every net is routed in every unit. Slack is in ps, at
+the slow (WC) and fast (BC) corners of ASAP7. The commit column names the commit
+that was laid out. The RTL of each unit at its commit is that of the release,
+except the ID value in ctrl, which changed at 06d7ebe.
 
 | Unit | Layout cells | RAM macros | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| dml2 | 299,445 | 144 | 0 | 104.1 | 29.0 | 512.4 | 8.7 | equivalent | a97c44d |
-| dml1 | 216,173 | 16 | 0 | 68.2 | 32.0 | 213.6 | 11.5 | equivalent | a97c44d |
-| doppler | 202,070 | 98 | 0 | 89.6 | 34.0 | 594.0 | 10.5 | equivalent | 953e961 |
-| dmle | 176,179 | 8 | 0 | 138.1 | 21.9 | 548.9 | 9.3 | equivalent | a97c44d |
-| snap | 119,225 | 17 | 0 | 127.8 | 35.8 | 208.8 | 11.0 | equivalent | 8ded76a |
-| range_fft | 88,447 | 77 | 0 | 213.8 | 35.6 | 603.2 | 17.1 | equivalent | 953e961 |
-| cfar | 52,021 | 152 | 0 | 110.4 | 34.9 | 517.2 | 13.9 | equivalent | 127a18e |
-| bf | 33,410 | 1 | 0 | 139.9 | 43.4 | 670.5 | 13.0 | equivalent | fba2c0b |
-| mem | 34,253 | 0 | 0 | 147.5 | 46.2 | 214.1 | 23.9 | equivalent | 953e961 |
-| ingest | 16,344 | 2 | 0 | 154.2 | 39.2 | 233.3 | 11.0 | equivalent | e9fafae |
-| vel | 23,664 | 32 | 0 | 144.2 | 40.8 | 222.5 | 12.9 | equivalent | 127a18e |
-| ctrl | 11,295 | 0 | 0 | 206.1 | 46.8 | 250.9 | 25.9 | equivalent | ac16472 |
-| pcw | 4,746 | 0 | 0 | 101.5 | 46.1 | 198.8 | 24.6 | equivalent | ac16472 |
+| dml2 | 297,954 | 144 | 0 | 126.2 | 20.6 | 491.9 | 5.9 | equivalent | f88a4c9 |
+| dml1 | 216,435 | 16 | 0 | 69.6 | 31.6 | 209.9 | 13.7 | equivalent | f88a4c9 |
+| doppler | 201,049 | 98 | 0 | 104.3 | 16.6 | 583.0 | 10.1 | equivalent | f88a4c9 |
+| dmle | 175,472 | 8 | 0 | 148.0 | 32.9 | 557.0 | 9.7 | equivalent | f88a4c9 |
+| snap | 119,600 | 17 | 0 | 134.5 | 35.0 | 216.8 | 11.2 | equivalent | 06d7ebe |
+| range_fft | 88,426 | 77 | 0 | 200.1 | 42.4 | 597.5 | 15.0 | equivalent | f88a4c9 |
+| cfar | 51,889 | 152 | 0 | 117.0 | 36.0 | 477.8 | 13.8 | equivalent | d368ec1 |
+| mem | 38,434 | 0 | 0 | 178.8 | 38.2 | 233.6 | 23.2 | equivalent | d368ec1 |
+| bf | 33,495 | 1 | 0 | 161.6 | 38.3 | 687.3 | 12.1 | equivalent | f88a4c9 |
+| vel | 23,682 | 32 | 0 | 197.7 | 42.5 | 244.8 | 15.0 | equivalent | d368ec1 |
+| ingest | 21,816 | 2 | 0 | 107.8 | 39.3 | 200.4 | 11.8 | equivalent | d368ec1 |
+| tone | 15,786 | 2 | 0 | 187.9 | 20.5 | 620.5 | 14.1 | equivalent | d368ec1 |
+| ctrl | 14,925 | 0 | 0 | 168.4 | 47.2 | 231.5 | 28.0 | equivalent | d368ec1 |
+| pcw | 7,555 | 0 | 0 | 96.2 | 48.5 | 194.0 | 25.0 | equivalent | 69909e1 |
 
 ## Measured results
 
@@ -246,42 +246,39 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | The same frame | BFP | at most 5,000,000 cycles | 3,373,409 cycles, 12,288 records bit-exact, 4,058 resolved with the scene's k | `latency-vel-bfp` |
 | Frame latency at the request cap with list overflow and velocity disambiguation on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,514,776 cycles, 12,288 records and the summaries bit-exact, 8,150 candidates with 4,096 kept, 2,048 requested; the run's own resolution check failed on a fault of the test, since mended and not run again (see known issues) | `latency-cap-vel` |
 | Detection-stage cycles that the two passes add at K = 15 and 256 range bins, from `STATUS.DETECT_BUSY` in the runs above | both | (2K + 1) per detection and N_r x 128, about 0.16 M | 159,900 (31 x 4,096 + 256 x 128 = 159,744, and 156 cycles of pipeline and hand-over) | `latency-vel` |
+| Injected tone against a double-precision tone of the same parameters, noise off, full-scale weights, 10 settings of alpha and beta with N_s of 256, including settings that wrap | all | at least 85 dB | 95.85 dB in the worst setting (range bin 10.3, beta 0), 95.9 to 98.5 dB in the others; the model's tone bit-exact with an independent NumPy implementation in every case | `tone-sqnr` |
+| Generated frames of a single target at 10 dB per channel and of an equal-power coherent pair 0.7 beamwidths apart at 20 dB, on-grid and off-grid azimuths, 16 frames | 16-bit | records bit-exact with the model and the tone-cell check passing in every frame | 16 of 16 frames bit-exact with every check passing; DML1 argmax equal to double-precision DML on the same samples in 8 of 8 single-target frames, and the decision and both indices in 8 of 8 pair frames | `tone-frames` |
+| Share of the datapath mutant rows (ingest, range FFT, Doppler, CFAR, snapshot fetch, beamformer, DML1, DML2, elevation DML) that make a signature or the cell check fail on a short set of generated frames | all | at least 80% | not measured: 2 of the 53 rows were run (m14 and m19), and the self-test passed on both; a row takes about ten minutes (see known issues) | `fault-detect` |
+| Frame latency of a full-size generated frame, from its last generated sample to its last record and interrupt | 16-bit | at most 5,000,000 cycles | not measured (see known issues) | `latency-tone` |
+| Frame latency of the full-size frame of `latency` with add mode on | 16-bit | at most 5,000,000 cycles | not measured (see known issues) | `latency-add` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
-| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 99.1% of lines, 99.6% of branches, 79 of 79 cover points hit, 48 checks (e7ea6f3) | `coverage` |
-| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +27.2 ps by the estimate, +27 ps by the summary, 1,166,773 cells, 547 RAM macros (commit ac16472); medium effort not run for this release, -7.7 ps at release 1.2 (see known issues) | `synth` |
-| Setup slack of each unit changed for this release, before layout, as above | all | 0 ps or more | every changed unit meets: vel 32.1, cfar 0.7, ctrl 14.9, pcw 4.5 ps (ac16472 and 3279b69), snap 0.1 ps on 8ded76a after its DDM twiddle registers were copied per group of four lanes (it missed by 8.6 ps before; table in `syn/README.rst`) | `synth-unit UNIT=<unit>` |
-| Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all thirteen units pass at full size, the five of this release on the commits of the layout table: every net routed, 0 router DRC, worst setup 68.2 ps (dml1) and worst hold 8.7 ps (dml2, fast corner); the new unit vel 144.2 ps setup and 12.9 ps hold at their worst | `pnr UNIT=<unit>` |
-| Routed netlist of each unit against the RTL | all | equivalent | all thirteen equivalent | `equiv UNIT=<unit>` |
-| Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM, with elevation DML and with velocity disambiguation) | all | records and cubes equal to the model | netlist of d902ae1: velocity disambiguation, 8 records of two interleaved frames with the second resolving k of 1, -2, 0 and -1, 2,176 units per frame, 384,217 cycles in 49 min; 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 44 min; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 44 min; all equal. DDM and elevation DML cases not run on this netlist (they passed on the netlist of 0843000, release 1.3) | `gate-test` |
-| Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of d902ae1) | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML and eight for velocity disambiguation, at most two waived | 59 killed, 1 waived as proved equivalent (m29), 60 of 60 (e7ea6f3); m45 and m48 are killed by the row exponent proof | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control) | all | all pass | 19 of 19 pass (e7ea6f3) | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 2,157 s on commit e7ea6f3 with the stages side by side (lint 49 s, elab 3 s, formal 225 s, mutants 1,317 s, coverage 2,153 s; 129 checks passed), while a full-size latency run shared the machine at lower priority; not measured on an idle machine (see known issues). Release 1.3 took 3,464 s on a nearly idle machine | `.ci/run` |
+| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 98.4% of lines, 99.5% of branches, 98 of 100 cover points hit, 59 checks passed (d368ec1); the two cover points of add mode in the BFP format and in DDM were missed, and the aborted add-mode frame of `top-tone_notmade` was made a BFP DDM frame for them after that run (see known issues) | `coverage` |
+| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): -6.2 ps by the estimate and -6 ps by the summary, missed on the port-to-port reset gate from `axi_rst_n` to `m_axi_wvalid`, with every register path met (the latest by 1.7 ps), 1,201,354 cells, 549 RAM macros; medium effort: +0.6 ps by the estimate and +5 ps by the summary, 1,216,979 cells (both on d368ec1, see known issues) | `synth` |
+| Setup slack of every unit, before layout, as above | all | 0 ps or more | every unit but snap meets: tone 3.1, ingest 5.0, mem 5.5, pcw 5.9, ctrl 45.8, cfar 0.9, vel 1.5 ps (d368ec1), dml2 1.5, dml1 0.2, dmle 0.8, doppler 0.6, range_fft 8.9, bf 0.1 ps (f88a4c9); snap misses by 1.8 ps on a DDM lane multiplier whose RTL did not change since release 1.4 (d368ec1, see known issues) | `synth-unit UNIT=<unit>` |
+| Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all fourteen units at full size on the commits of the layout table: every net routed, 0 router DRC, worst setup 69.6 ps (dml1) and worst hold 5.9 ps (dml2, fast corner); the new tone generator 187.9 ps setup and 14.1 ps hold at their worst | `pnr UNIT=<unit>` |
+| Routed netlist of each unit against the RTL | all | equivalent | all fourteen equivalent | `equiv UNIT=<unit>` |
+| Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM, with elevation DML and with velocity disambiguation) | all | records and cubes equal to the model | netlist of d902ae1: velocity disambiguation, 8 records of two interleaved frames with the second resolving k of 1, -2, 0 and -1, 2,176 units per frame, 384,217 cycles in 49 min; 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 44 min; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 44 min; all equal. DDM and elevation DML cases not run on this netlist (they passed on the netlist of 0843000, release 1.3). Not run on the netlist of release 1.5, and its generated-frame case (`tone_commit`) not run at all (see known issues) | `gate-test` |
+| Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of d368ec1) | `gate-xstart` |
+| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML, eight for velocity disambiguation and eight for the self-test, at most two waived | 67 killed, 1 waived as proved equivalent (m29), 68 of 68 (d368ec1); m45 and m48 are killed by the row exponent proof | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control, ownership of the input in generated frames) | all | all pass | 21 of 21 pass (d368ec1) | `formal` |
+| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 4,891 s on commit d368ec1 with the stages side by side (lint 259 s, elab 31 s, formal 357 s, mutants 3,295 s, coverage 4,884 s; 150 checks passed and the coverage report failed on two cover points), while layouts, whole-block synthesis and latency runs kept the machine's load at 20 to 35; not measured on an idle machine (see known issues). Release 1.4 took 2,384 s on a nearly idle machine | `.ci/run` |
 
-The RTL of release 1.4 is that of commit 8ded76a, which differs from cc1f584
-only in copies of the demultiplexer's twiddle registers that change no function
-and no cycle count. Later commits change only tests, scripts and documents.
-The figures of this release were measured as follows. The velocity model
-figures (`vel-*`) ran on the model of 7aae63a, which is the model of the
-release, and the older model figures (`sqnr-bfp`, `dml-single-bfp`,
-`dml-pair-bfp`, `dml-single-ddm`, `dml-pair-ddm`, `ddm-rotation`,
-`dml-psnr-ddm` and every `dmle-*` target) ran again on 08795b1 and equal those
-of release 1.3. `sqnr`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`,
-`doppler-rate`, `doppler-rate-bfp`, `latency-cap`, the three velocity latency
-runs and the cycles per detection of `test-snap` and `test-dmle` ran on
-ac16472, whose RTL is that of cc1f584, and equal the figures of release 1.3
-where one exists. `make synth` ran on ac16472 and the gate-level runs on the
-netlist of d902ae1, whose RTL is also that of cc1f584. The layout table names
-the commit of each unit. Coverage, formal, mutants and the CI time come from
-the `.ci/run` named in the table. Not measured again for this release: the
-latency runs `latency`, `latency-bfp`, `latency-cap-bfp`, `latency-ddm`,
-`latency-ddm-bfp`, `latency-cap-ddm`, `latency-dmle`, `latency-dmle-bfp`,
-`latency-dmle-ddm` and `latency-cap-dmle`, which take about half an hour each
-and did not fit beside the other runs, and the DDM and elevation DML cases of
-`gate-test` on the new netlist. Their rows keep the figures of earlier
-releases. The frames of those runs have velocity disambiguation off, and every
-older top-level test checks such frames bit for bit against the model.
+The RTL of release 1.5 is that of commit 06d7ebe, which differs from d368ec1
+and f88a4c9 only in the ID value and in checker files, which synthesis does not
+read. Later commits change only tests, scripts and documents. The figures of
+this release were measured as follows. `tone-sqnr` ran on the model and NumPy
+reference of a3094ec with the tone of 2c59c96, and `tone-frames` on the RTL
+of 1f0c652, whose RTL differs from the release only in checker files and the
+ID value. `make synth`, `gate-xstart` and the unit synthesis and layout runs
+name their commits. Coverage, formal, mutants and the CI time come from the
+`.ci/run` named in the table. Not measured again for this release: the ten
+latency runs with the self-test off, `latency-cap-vel`, `latency-vel-bfp`,
+`sqnr`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`, `doppler-rate`,
+`doppler-rate-bfp`, the cycles per detection of `test-snap` and `test-dmle`,
+every model figure of the earlier features, and `gate-test`. Their rows keep
+the figures of earlier releases (see known issues). Frames with the tone off
+are checked bit for bit against the model by every older top-level test.
 
 ## Known issues
 
