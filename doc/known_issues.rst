@@ -199,19 +199,26 @@ changed by these results. None of these issues corrupts data or hangs the block.
        window's reach (up to 23 of 32) each cycle, though only the centre row
        is used, which costs power for N_r x 128 cycles per frame.
    * - Velocity latency runs with a faulty check
-     - ``make latency-vel`` and ``make latency-cap-vel`` ran to the end with
-       every record bit-exact (3,373,184 cycles to the last record and
-       summary, and 4,514,776 cycles to the interrupt), but each failed a check
-       of its own test. In ``latency-vel`` the test cleared the frame-done bit
-       of an earlier frame before that frame had set it, so the interrupt time
-       of the measured frame was not taken. In ``latency-cap-vel`` the check of
-       resolved cells also counted the cells that the list overflow drops. The
-       count is mended and was not run again. The mended ``latency-vel``, run
-       again on e7ea6f3, still finds ``irq`` high four cycles after it clears
-       the frame-done bit of frames 0 and 1, which points at the clear racing
-       the frame-done event of frame 1 rather than at the block, but this was
-       not traced. ``latency-vel-bfp`` passed with the interrupt at 3,373,409
-       cycles, on the same scene in the BFP format.
+     - ``make latency-vel`` and ``make latency-cap-vel`` ran to the end at
+       release 1.4 with every record bit-exact (3,373,184 cycles to the last
+       record and summary, and 4,514,776 cycles to the interrupt), but each
+       failed a check of its own test. The cause in ``latency-vel`` is traced:
+       the frame-done bit of frame 0 kept ``irq`` high, so the test's wait for
+       ``irq`` returned at once and its clear could come in the few cycles
+       between the harness counting frame 1's summary response and the block
+       setting the bit again. The test now clears the bit once
+       ``CNT_FRAMES_DONE`` counts frame 1, which the same event sets. The count
+       of ``latency-cap-vel`` was mended at release 1.4. Neither run was
+       completed again: both were started for release 1.5 and stopped for
+       machine time. ``latency-vel-bfp`` passed at release 1.4 with the
+       interrupt at 3,373,409 cycles.
+   * - tone-frames on the release RTL
+     - The figure of ``make tone-frames`` comes from a build made during
+       integration, before the memory engine, the writer and the control unit
+       reached their committed form. A rerun on the release RTL was stopped
+       for machine time after 4 of its 16 frames, each bit-exact with every
+       check passing. ``top-tone_gen`` and ``top-selftest`` run generated
+       frames of the same kinds on the release RTL in CI.
    * - Wrong wrap counts in the dense latency scene at the request cap
      - ``make latency-cap-vel`` has 8,150 candidate cells in one frame, and
        158 of its 4,096 records come out with a wrong k and 156 weak, as the
@@ -247,7 +254,8 @@ changed by these results. None of these issues corrupts data or hangs the block.
        the whole run (about nine hours of one core) was not made, and the 80%
        target is open. Frames that saturate or overflow the list would likely
        raise the share. ``make latency-tone`` and ``make latency-add`` were
-       started but did not finish within the release (see the results table).
+       started on the release RTL and stopped at about a million cycles for
+       machine time, so neither figure exists yet.
    * - Gate-level runs of release 1.5
      - ``make gate-xstart`` passed on the netlist of d368ec1. ``make gate-test``
        was not run on that netlist, and its generated-frame case

@@ -242,12 +242,12 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | The same frame | BFP | at most 5,000,000 cycles | 3,197,944 cycles, 4,096 records bit-exact, 845 with two elevation targets | `latency-dmle-bfp` |
 | The same with the DDM frame of `latency-ddm` (6-element column) | DDM, 16-bit | at most 5,000,000 cycles | 3,200,087 cycles, 4,096 records bit-exact, 840 with two elevation targets | `latency-dmle-ddm` |
 | Frame latency at the request cap with list overflow and elevation DML on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,505,331 cycles, 4,096 records and the summary bit-exact, 2,048 requested, 3,351 with two elevation targets | `latency-cap-dmle` |
-| Frame latency with velocity disambiguation on at K = 15, full-size frame of 4,096 detections with about 1,024 two-target, memory latency 80 to 120, measured on the third of three frames (off, on without a kept map, on with the map of the frame before) | 16-bit | at most 5,000,000 cycles | last record and summary at 3,373,184 cycles, 12,288 records bit-exact, 4,058 of 4,096 resolved with the scene's k and 38 weak; the test's check of the interrupt of the earlier frames fails, so the interrupt time of this frame was not taken (see known issues) | `latency-vel` |
+| Frame latency with velocity disambiguation on at K = 15, full-size frame of 4,096 detections with about 1,024 two-target, memory latency 80 to 120, measured on the third of three frames (off, on without a kept map, on with the map of the frame before) | 16-bit | at most 5,000,000 cycles | last record and summary at 3,373,184 cycles, 12,288 records bit-exact, 4,058 of 4,096 resolved with the scene's k and 38 weak; the test's check of the interrupt of the earlier frames failed on a race of the test, which is mended; the mended run was not completed, so the interrupt time of this frame was not taken (see known issues) | `latency-vel` |
 | The same frame | BFP | at most 5,000,000 cycles | 3,373,409 cycles, 12,288 records bit-exact, 4,058 resolved with the scene's k | `latency-vel-bfp` |
 | Frame latency at the request cap with list overflow and velocity disambiguation on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,514,776 cycles, 12,288 records and the summaries bit-exact, 8,150 candidates with 4,096 kept, 2,048 requested; the run's own resolution check failed on a fault of the test, since mended and not run again (see known issues) | `latency-cap-vel` |
 | Detection-stage cycles that the two passes add at K = 15 and 256 range bins, from `STATUS.DETECT_BUSY` in the runs above | both | (2K + 1) per detection and N_r x 128, about 0.16 M | 159,900 (31 x 4,096 + 256 x 128 = 159,744, and 156 cycles of pipeline and hand-over) | `latency-vel` |
 | Injected tone against a double-precision tone of the same parameters, noise off, full-scale weights, 10 settings of alpha and beta with N_s of 256, including settings that wrap | all | at least 85 dB | 95.85 dB in the worst setting (range bin 10.3, beta 0), 95.9 to 98.5 dB in the others; the model's tone bit-exact with an independent NumPy implementation in every case | `tone-sqnr` |
-| Generated frames of a single target at 10 dB per channel and of an equal-power coherent pair 0.7 beamwidths apart at 20 dB, on-grid and off-grid azimuths, 16 frames | 16-bit | records bit-exact with the model and the tone-cell check passing in every frame | 16 of 16 frames bit-exact with every check passing; DML1 argmax equal to double-precision DML on the same samples in 8 of 8 single-target frames, and the decision and both indices in 8 of 8 pair frames | `tone-frames` |
+| Generated frames of a single target at 10 dB per channel and of an equal-power coherent pair 0.7 beamwidths apart at 20 dB, on-grid and off-grid azimuths, 16 frames | 16-bit | records bit-exact with the model and the tone-cell check passing in every frame | 16 of 16 frames bit-exact with every check passing; DML1 argmax equal to double-precision DML on the same samples in 8 of 8 single-target frames, and the decision and both indices in 8 of 8 pair frames. Measured on a build made during integration, before the memory engine, writer and control unit reached their committed form; a rerun on the release RTL was stopped for machine time after 4 of the 16 frames, each bit-exact with every check passing (see known issues) | `tone-frames` |
 | Share of the datapath mutant rows (ingest, range FFT, Doppler, CFAR, snapshot fetch, beamformer, DML1, DML2, elevation DML) that make a signature or the cell check fail on a short set of generated frames | all | at least 80% | not measured: 2 of the 53 rows were run (m14 and m19), and the self-test passed on both; a row takes about ten minutes (see known issues) | `fault-detect` |
 | Frame latency of a full-size generated frame, from its last generated sample to its last record and interrupt | 16-bit | at most 5,000,000 cycles | not measured (see known issues) | `latency-tone` |
 | Frame latency of the full-size frame of `latency` with add mode on | 16-bit | at most 5,000,000 cycles | not measured (see known issues) | `latency-add` |
