@@ -271,25 +271,21 @@ changed by these results. None of these issues corrupts data or hangs the block.
        the RTL was not changed again for the release. The synthesis run inside
        ``make pnr`` estimated +12 ps for the unit kept whole.
    * - CI run time
-     - ``.ci/run`` took 4,891 s on commit d368ec1 with an empty HOME, against
-       the half-hour aim, with its stages side by side: coverage 4,884 s,
-       mutants 3,295 s, formal 357 s. Layouts, whole-block synthesis and
-       latency runs kept the load of the eight-core machine between 20 and 35
-       during the whole run, so this is no idle-machine figure, and none was
-       measured for this release. Release 1.4 took 2,384 s on a nearly idle
-       machine, and release 1.5 adds eleven top-level tests, eight mutant rows
-       and two proofs. The mutant copies now share a compiler cache, which
-       saves the simulator's run-time objects of each copy (about a tenth of a
-       row), and no check, test, proof or row was dropped. The coverage stage
-       still sets the end, with its longest top-level tests
-       (``top-ddm_geometry``, ``top-ddm_errors``, ``top-resets``) and the
-       top-level build before them.
-   * - Add-mode cover points in the BFP format and DDM
-     - The ``.ci/run`` of d368ec1 hit 98 of the 100 cover points: no CI test
-       added the tone to a stream frame in the BFP format or in DDM
-       (``mrs_tone_cover.tone_add_bfp`` and ``tone_add_ddm``). The aborted
-       add-mode frame of ``top-tone_notmade`` is now a BFP frame in DDM, which
-       starts a detection stage with both settings.
+     - ``.ci/run`` took 2,753 s on commit 75fecaa with an empty HOME, against
+       the half-hour aim, with its stages side by side: coverage 2,749 s,
+       mutants 1,532 s, formal 287 s. Four full-size latency runs shared the
+       eight-core machine at lower priority for its first 28 minutes, so this
+       is no idle-machine figure, and none was measured for this release.
+       Release 1.4 took 2,384 s on a nearly idle machine, and release 1.5 adds
+       eleven top-level tests, eight mutant rows and two proofs. The mutant
+       copies now share a compiler cache, which saves the simulator's run-time
+       objects of each copy, and no check, test, proof or row was dropped. The
+       coverage stage sets the end, with its longest top-level tests
+       (``top-ddm_geometry`` 1,416 s, ``top-resets`` 1,336 s,
+       ``top-bfp_geometry`` 1,331 s under that load) and the top-level build
+       before them. An earlier run on d368ec1 took 4,891 s at a load of 20 to
+       35 and failed on the two add-mode cover points of the BFP format and
+       DDM, which ``top-tone_notmade`` now hits.
    * - Tone unit testbench after a reset
      - Two cases of ``test-tone`` request tone samples in the first cycle after
        a reset with the weights written before it. The specification leaves

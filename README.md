@@ -253,16 +253,16 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Frame latency of the full-size frame of `latency` with add mode on | 16-bit | at most 5,000,000 cycles | not measured (see known issues) | `latency-add` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
-| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 98.4% of lines, 99.5% of branches, 98 of 100 cover points hit, 59 checks passed (d368ec1); the two cover points of add mode in the BFP format and in DDM were missed, and the aborted add-mode frame of `top-tone_notmade` was made a BFP DDM frame for them after that run (see known issues) | `coverage` |
+| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 98.4% of lines, 99.5% of branches, 100 of 100 cover points hit, 61 checks (75fecaa) | `coverage` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): -6.2 ps by the estimate and -6 ps by the summary, missed on the port-to-port reset gate from `axi_rst_n` to `m_axi_wvalid`, with every register path met (the latest by 1.7 ps), 1,201,354 cells, 549 RAM macros; medium effort: +0.6 ps by the estimate and +5 ps by the summary, 1,216,979 cells (both on d368ec1, see known issues) | `synth` |
 | Setup slack of every unit, before layout, as above | all | 0 ps or more | every unit but snap meets: tone 3.1, ingest 5.0, mem 5.5, pcw 5.9, ctrl 45.8, cfar 0.9, vel 1.5 ps (d368ec1), dml2 1.5, dml1 0.2, dmle 0.8, doppler 0.6, range_fft 8.9, bf 0.1 ps (f88a4c9); snap misses by 1.8 ps on a DDM lane multiplier whose RTL did not change since release 1.4 (d368ec1, see known issues) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all fourteen units at full size on the commits of the layout table: every net routed, 0 router DRC, worst setup 69.6 ps (dml1) and worst hold 5.9 ps (dml2, fast corner); the new tone generator 187.9 ps setup and 14.1 ps hold at their worst | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all fourteen equivalent | `equiv UNIT=<unit>` |
 | Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM, with elevation DML and with velocity disambiguation) | all | records and cubes equal to the model | netlist of d902ae1: velocity disambiguation, 8 records of two interleaved frames with the second resolving k of 1, -2, 0 and -1, 2,176 units per frame, 384,217 cycles in 49 min; 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 44 min; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 44 min; all equal. DDM and elevation DML cases not run on this netlist (they passed on the netlist of 0843000, release 1.3). Not run on the netlist of release 1.5, and its generated-frame case (`tone_commit`) not run at all (see known issues) | `gate-test` |
 | Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of d368ec1) | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML, eight for velocity disambiguation and eight for the self-test, at most two waived | 67 killed, 1 waived as proved equivalent (m29), 68 of 68 (d368ec1); m45 and m48 are killed by the row exponent proof | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control, ownership of the input in generated frames) | all | all pass | 21 of 21 pass (d368ec1) | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 4,891 s on commit d368ec1 with the stages side by side (lint 259 s, elab 31 s, formal 357 s, mutants 3,295 s, coverage 4,884 s; 150 checks passed and the coverage report failed on two cover points), while layouts, whole-block synthesis and latency runs kept the machine's load at 20 to 35; not measured on an idle machine (see known issues). Release 1.4 took 2,384 s on a nearly idle machine | `.ci/run` |
+| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML, eight for velocity disambiguation and eight for the self-test, at most two waived | 67 killed, 1 waived as proved equivalent (m29), 68 of 68 (75fecaa); m45 and m48 are killed by the row exponent proof | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control, ownership of the input in generated frames) | all | all pass | 21 of 21 pass (75fecaa) | `formal` |
+| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 2,753 s on commit 75fecaa with the stages side by side (lint 57 s, elab 7 s, formal 287 s, mutants 1,532 s, coverage 2,749 s; 152 checks passed), while four full-size latency runs shared the machine at lower priority for its first 28 minutes; not measured on an idle machine (see known issues). Release 1.4 took 2,384 s on a nearly idle machine | `.ci/run` |
 
 The RTL of release 1.5 is that of commit 06d7ebe, which differs from d368ec1
 and f88a4c9 only in the ID value and in checker files, which synthesis does not
