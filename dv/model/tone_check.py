@@ -13,6 +13,7 @@ os.environ.setdefault("OPENBLAS_NUM_THREADS", "1")
 import numpy as np  # noqa: E402
 
 import tone_ref as ref  # noqa: E402
+from check_tally import Tally  # noqa: E402
 
 RANDOM_TONES = 400
 RUNS_PER_TONE = 8
@@ -83,22 +84,6 @@ class ToneModel:
         # Pad by one byte, because an empty sequence still needs a valid pointer
         buffer = np.frombuffer(bytes(data) + b"\0", np.uint8).copy()
         return int(self.lib.mrs_crc32(crc, buffer, len(data)))
-
-
-class Tally:
-    def __init__(self, name):
-        self.name = name
-        self.passed = 0
-        self.failed = 0
-
-    def check(self, condition, label, detail=""):
-        if condition:
-            self.passed += 1
-            return True
-        self.failed += 1
-        if self.failed <= 20:
-            print(f"{self.name}: MISMATCH {label}{': ' + detail if detail else ''}", flush=True)
-        return False
 
 
 def random_words(rng):

@@ -14,6 +14,7 @@ os.environ.setdefault("OMP_NUM_THREADS", "1")
 import numpy as np  # noqa: E402
 
 import vel_ref as ref  # noqa: E402
+from check_tally import Tally  # noqa: E402
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "scenes"))
@@ -38,22 +39,6 @@ RANDOM_ROTATIONS = 20000
 # rho and mu of the even and odd frames of a 0.9 period ratio
 RHO_09, MU_09 = 0x399A, 0x0106
 RHO_111, MU_111 = 0x471C, 0x0123
-
-
-class Tally:
-    def __init__(self, name):
-        self.name = name
-        self.passed = 0
-        self.failed = 0
-
-    def check(self, condition, label, detail=""):
-        if condition:
-            self.passed += 1
-            return True
-        self.failed += 1
-        if self.failed <= 20:
-            print(f"{self.name}: MISMATCH {label}{': ' + detail if detail else ''}", flush=True)
-        return False
 
 
 def load(path):
