@@ -798,21 +798,18 @@ void test_command(Testbench &tb, const Scene &scene, const std::string &dir) {
   quiet_checks(tb);
 }
 
-// The cell check not made: an aborted frame in add mode, then the tone cell of a
-// preloaded range cube dropped by the list overflow. Neither raises SELFTEST.
-void test_notmade(Testbench &tb, const Scene &scene, const std::string &dir) {
-  load_tone(tb, dir);
+// Preload RC[0] of configuration 0 from the scene's range cube and hold it
+// against the frame's own writes
+bool preload_rc0(Testbench &tb, const Scene &scene, const std::string &dir) {
   uint32_t cfg[MRS_CFG_WORDS] = {};
   for (const auto &entry : scene.configs.at(0))
     if (entry.first < MRS_REG_CFG_BASE + 4 * MRS_CFG_WORDS && entry.first >= MRS_REG_CFG_BASE)
       cfg[(entry.first - MRS_REG_CFG_BASE) / 4] = entry.second;
   const uint64_t rc0 = cfg[MRS_CFG_RC_BASE0_LO] & 0xFFFFF000u;
-
-  // Preload RC[0] of the overflow configuration and hold it
   std::FILE *file = std::fopen((dir + "/range_cube.bin").c_str(), "rb");
   if (!file) {
     tb.fail("no range_cube.bin in the scene");
-    return;
+    return false;
   }
   std::vector<uint8_t> cube(MRS_CUBE_BYTES);
   const size_t got = std::fread(cube.data(), 1, cube.size(), file);
@@ -821,6 +818,15 @@ void test_notmade(Testbench &tb, const Scene &scene, const std::string &dir) {
   mrs_model_mem_write(tb.model(), rc0, cube.data(), got);
   tb.add_region(rc0, rc0 + MRS_CUBE_BYTES, 4);
   std::printf("preloaded %zu bytes of RC[0]\n", got);
+  return true;
+}
+
+// The cell check not made: an aborted frame in add mode, then the tone cell of a
+// preloaded range cube dropped by the list overflow. Neither raises SELFTEST.
+void test_notmade(Testbench &tb, const Scene &scene, const std::string &dir) {
+  load_tone(tb, dir);
+  // Preload RC[0] of the overflow configuration and hold it
+  if (!preload_rc0(tb, scene, dir)) return;
 
   Setup setup;
   bring_up(tb, scene, setup, 13, true);
@@ -1142,23 +1148,7 @@ void test_latency(Testbench &tb, const Scene &scene, const std::string &dir) {
 // The full-size latency frame from a preloaded range cube with add mode on
 void test_latency_add(Testbench &tb, const Scene &scene, const std::string &dir) {
   load_tone(tb, dir);
-  uint32_t cfg[MRS_CFG_WORDS] = {};
-  for (const auto &entry : scene.configs.at(0))
-    if (entry.first < MRS_REG_CFG_BASE + 4 * MRS_CFG_WORDS && entry.first >= MRS_REG_CFG_BASE)
-      cfg[(entry.first - MRS_REG_CFG_BASE) / 4] = entry.second;
-  const uint64_t rc0 = cfg[MRS_CFG_RC_BASE0_LO] & 0xFFFFF000u;
-  std::FILE *file = std::fopen((dir + "/range_cube.bin").c_str(), "rb");
-  if (!file) {
-    tb.fail("no range_cube.bin in the scene");
-    return;
-  }
-  std::vector<uint8_t> cube(MRS_CUBE_BYTES);
-  const size_t got = std::fread(cube.data(), 1, cube.size(), file);
-  std::fclose(file);
-  tb.memory().write(rc0, cube.data(), got);
-  mrs_model_mem_write(tb.model(), rc0, cube.data(), got);
-  tb.add_region(rc0, rc0 + MRS_CUBE_BYTES, 4);
-  std::printf("preloaded %zu bytes of RC[0]\n", got);
+  if (!preload_rc0(tb, scene, dir)) return;
 
   Setup setup;
   bring_up(tb, scene, setup, 13, true);
