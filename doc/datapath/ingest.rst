@@ -4,7 +4,9 @@ Ingest
 Ingest conditions each line on its own, after the whole line has arrived. The
 input of a line is the ``N_s`` samples ``x[n] = (I[n], Q[n])``, ``n = 0`` to
 ``N_s - 1``, as they came on the stream. The output is ``N_s`` samples
-``y[n]``, each 16 bits per component, which go to the range FFT in index order.
+``y[n]``, each 17 bits per component, which go to the range FFT in index order.
+The extra bit holds a mean-free sample of a full-scale input, which can reach
+nearly twice the rail.
 Every step below works on I and Q separately with the same rule, unless it says
 otherwise. All arithmetic before a saturation is exact.
 
@@ -46,11 +48,13 @@ The line sum and the mean are
 
    S = sum of x[n] over n = 0 .. N_s - 1          (exact, 24 bits signed)
    m = (S * R + 2^15) >> 16                        (exact product, arithmetic shift)
-   u[n] = saturate to 16 bits (x[n] - m)
+   u[n] = saturate to 17 bits (x[n] - m)
 
 The mean ``m`` is formed at full width and is not clamped. With ``R`` set to
-``round(65536 / N_s)`` it lies within one of the true mean. You can turn DC
-removal off by writing 0 to ``RECIP_NS``, which gives ``m = 0``.
+``round(65536 / N_s)`` it lies within one of the true mean, and ``|x[n] - m|``
+stays below 65,536 for every input, so ``u[n]`` is exact. Only a larger ``R``
+can reach the saturation. You can turn DC removal off by writing 0 to
+``RECIP_NS``, which gives ``m = 0``.
 
 Interference mitigation
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -77,7 +81,7 @@ zeroed runs are close, the nearer one sets the weight. The output is
    y[n] = (u[n] * C[T][d[n]] + 2^15) >> 16         n not in Z, 1 <= d[n] <= T
    y[n] = u[n]                                     otherwise
 
-The product is exact and the shift arithmetic. The result always fits in 16
+The product is exact and the shift arithmetic. The result always fits in 17
 bits, so there is no saturation. The taper constants are a raised cosine,
 
 .. code-block:: text

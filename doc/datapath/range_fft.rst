@@ -13,8 +13,8 @@ Internal format
 
 Between the window and the final conversion every value is a complex number
 with 24-bit two's complement components and 4 fraction bits, so one internal
-LSB is 1/16 of a sample LSB. The format has 4 guard bits above the 16-bit
-sample range.
+LSB is 1/16 of a sample LSB. The format has 3 guard bits above the 17-bit
+input range and 4 above the 16-bit range of the cube.
 
 .. list-table::
    :header-rows: 1
@@ -22,7 +22,7 @@ sample range.
    * - Quantity
      - Format
    * - input sample ``y[n]``
-     - 16 bits signed, integer
+     - 17 bits signed, integer
    * - window word ``w[n]``
      - 16 bits unsigned, value ``w / 65536``
    * - internal value
@@ -40,9 +40,9 @@ The line is padded with zeros to 256 samples (``y[n] = 0`` for ``N_s <= n <
 
 .. code-block:: text
 
-   v0[n] = (y[n] * w[n] + 2^11) >> 12              (exact product, 20 bits)
+   v0[n] = (y[n] * w[n] + 2^11) >> 12              (exact product, 21 bits)
 
-The result fits in 20 bits, so it never saturates. It is sign-extended to the
+The result fits in 21 bits, so it never saturates. It is sign-extended to the
 internal width.
 
 Butterfly stages
@@ -219,9 +219,10 @@ Each set bit halves the gain of its stage, and the full transform has a gain of
 256. For a full-scale complex tone under a Hann window the peak bin before any
 shift is about ``0.5 * 256 * 32767``, so seven shifts bring it back to full
 scale. Use ``RANGE_SHIFT = 0xFE``, which leaves stage 0 unshifted and halves
-stages 1 to 7. With this setting no internal value can saturate for any input,
-an on-bin full-scale tone peaks just below 32767 and an off-bin tone between
-about 27,700 and 32,700. The reset value 0xFF halves every stage, so the peak
-lands at half scale and the range cube loses 6 dB of SQNR. When fewer than
-seven bits are set, the guard bits give headroom for a concentrated tone, but
-wideband inputs can saturate.
+stages 1 to 7. With this setting no internal value can saturate for any
+17-bit input, an on-bin full-scale tone peaks just below 32767 and an off-bin
+tone between about 27,700 and 32,700. The same holds with stages 0 and 1
+unshifted (0xFC). The reset value 0xFF halves every stage, so the peak lands at
+half scale and the range cube loses 6 dB of SQNR. When fewer than six bits are
+set, the guard bits give headroom for a concentrated tone, but wideband inputs
+can saturate.
