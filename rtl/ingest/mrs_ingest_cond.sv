@@ -42,7 +42,7 @@ module mrs_ingest_cond
   localparam int unsigned REST_BITS = RECIP_W - SPLIT;
   localparam int unsigned DIFF_W = MEAN_W + 1;
   localparam int unsigned WEIGHT_W = 16;
-  localparam int unsigned TAPER_P_W = SAMPLE_W + WEIGHT_W + 1;
+  localparam int unsigned TAPER_P_W = COND_W + WEIGHT_W + 1;
   localparam int unsigned WINDOW = 16;
   localparam int unsigned DIST_W = $clog2(WINDOW + 1);
   localparam logic [DIST_W-1:0] FAR = DIST_W'(WINDOW);
@@ -121,19 +121,19 @@ module mrs_ingest_cond
   logic        [  WEIGHT_W-1:0] s2_weight;
   logic                         s3_valid;
   item_t                        s3_item;
-  logic signed [  SAMPLE_W-1:0] s3_u_i;
-  logic signed [  SAMPLE_W-1:0] s3_u_q;
+  logic signed [    COND_W-1:0] s3_u_i;
+  logic signed [    COND_W-1:0] s3_u_q;
   logic        [  WEIGHT_W-1:0] s3_weight;
   logic                         s4_valid;
   item_t                        s4_item;
-  logic signed [  SAMPLE_W-1:0] s4_u_i;
-  logic signed [  SAMPLE_W-1:0] s4_u_q;
+  logic signed [    COND_W-1:0] s4_u_i;
+  logic signed [    COND_W-1:0] s4_u_q;
   logic signed [ TAPER_P_W-1:0] s4_prod_i;
   logic signed [ TAPER_P_W-1:0] s4_prod_q;
   mrs_cplx16_t                  selected;
   logic        [  WEIGHT_W-1:0] weight;
-  logic signed [  SAMPLE_W-1:0] sat_i;
-  logic signed [  SAMPLE_W-1:0] sat_q;
+  logic signed [    COND_W-1:0] sat_i;
+  logic signed [    COND_W-1:0] sat_q;
   mrs_smp_t                     out_item;
   mrs_smp_t                     out_head;
   logic                         unused_fields;
@@ -349,10 +349,11 @@ module mrs_ingest_cond
     s2_weight <= weight;
   end
 
-  // Stage 3: saturate
+  // Stage 3: saturate to one bit above the sample, which only a reciprocal
+  // larger than that of the line length can reach
   mrs_ingest_sat #(
     .IN_W (DIFF_W),
-    .OUT_W(SAMPLE_W)
+    .OUT_W(COND_W)
   ) u_sat_i (
     .in_value (s2_diff_i),
     .out_value(sat_i)
@@ -360,7 +361,7 @@ module mrs_ingest_cond
 
   mrs_ingest_sat #(
     .IN_W (DIFF_W),
-    .OUT_W(SAMPLE_W)
+    .OUT_W(COND_W)
   ) u_sat_q (
     .in_value (s2_diff_q),
     .out_value(sat_q)
@@ -417,8 +418,8 @@ module mrs_ingest_cond
     end else if (s4_item.zero) begin
       out_item.sample = '0;
     end else if (s4_item.taper) begin
-      out_item.sample.i = SAMPLE_W'((s4_prod_i + TAPER_P_W'(2 ** (WEIGHT_W - 1))) >>> WEIGHT_W);
-      out_item.sample.q = SAMPLE_W'((s4_prod_q + TAPER_P_W'(2 ** (WEIGHT_W - 1))) >>> WEIGHT_W);
+      out_item.sample.i = COND_W'((s4_prod_i + TAPER_P_W'(2 ** (WEIGHT_W - 1))) >>> WEIGHT_W);
+      out_item.sample.q = COND_W'((s4_prod_q + TAPER_P_W'(2 ** (WEIGHT_W - 1))) >>> WEIGHT_W);
     end else begin
       out_item.sample.i = s4_u_i;
       out_item.sample.q = s4_u_q;

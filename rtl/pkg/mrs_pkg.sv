@@ -34,6 +34,7 @@ package mrs_pkg;
 
   // Samples
   localparam int unsigned SAMPLE_W = 16;
+  localparam int unsigned COND_W = SAMPLE_W + 1;
   localparam int unsigned CAL_W = 20;
   localparam int unsigned CAL_FRAC = 2;
 
@@ -41,6 +42,13 @@ package mrs_pkg;
     logic signed [SAMPLE_W-1:0] q;
     logic signed [SAMPLE_W-1:0] i;
   } mrs_cplx16_t;
+
+  // Mean-free sample from ingest, one bit wider than the stream, so that DC
+  // removal never clips a full-scale input
+  typedef struct packed {
+    logic signed [COND_W-1:0] q;
+    logic signed [COND_W-1:0] i;
+  } mrs_cond_t;
 
   typedef struct packed {
     logic signed [CAL_W-1:0] q;
@@ -243,7 +251,7 @@ package mrs_pkg;
 
   // Samples from ingest to the range FFT, one per cycle
   typedef struct packed {
-    mrs_cplx16_t          sample;
+    mrs_cond_t            sample;
     logic [SAMP_IDX_W-1:0] index;
     logic [RX_W-1:0]      rx;
     logic [TX_W-1:0]      tx;

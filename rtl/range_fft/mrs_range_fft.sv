@@ -53,7 +53,7 @@ module mrs_range_fft
   logic                                 en;
   logic                                 take;
   logic        [          FLIGHT_W-1:0] in_flight;
-  mrs_cplx16_t                          in_sample;
+  mrs_cond_t                            in_sample;
   logic        [                   7:0] shift_q;
   logic                                 table_set_q;
   block_t                               blocks        [BLOCKS];

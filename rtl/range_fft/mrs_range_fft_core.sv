@@ -10,7 +10,7 @@ module mrs_range_fft_core
   input  logic                         clk,
   input  logic                         rst_n,
   input  logic                         en,
-  input  mrs_cplx16_t                  in_sample,
+  input  mrs_cond_t                    in_sample,
   input  logic        [SAMP_IDX_W-1:0] in_index,
   input  logic                         table_set,
   input  logic        [           7:0] shift,
@@ -24,7 +24,8 @@ module mrs_range_fft_core
   output logic                         out_clamp
 );
 
-  // Internal values carry four guard and four fraction bits around the sample
+  // Internal values carry three guard bits above the 17-bit input and four
+  // fraction bits
   localparam int unsigned DATA_W = 24;
   localparam int unsigned FRAC_BITS = 4;
   localparam int unsigned STAGES = 8;

@@ -8,7 +8,7 @@ module mrs_range_fft_window
 ) (
   input  logic                         clk,
   input  logic                         en,
-  input  mrs_cplx16_t                  in_sample,
+  input  mrs_cond_t                    in_sample,
   input  logic        [SAMP_IDX_W-1:0] in_index,
   input  logic                         table_set,
   input  logic                         table_we,
@@ -20,11 +20,11 @@ module mrs_range_fft_window
 );
 
   localparam int unsigned TABLE_DEPTH = 2 * N_SAMP_MAX;
-  localparam int unsigned PRODUCT_W = SAMPLE_W + WINDOW_W + 1;
+  localparam int unsigned PRODUCT_W = COND_W + WINDOW_W + 1;
   localparam int unsigned DROP_BITS = 12;
   localparam int unsigned ROUND_W = PRODUCT_W - DROP_BITS;
 
-  mrs_cplx16_t                 sample_q;
+  mrs_cond_t                   sample_q;
   logic        [ WINDOW_W-1:0] weight;
   logic signed [PRODUCT_W-1:0] product_re;
   logic signed [PRODUCT_W-1:0] product_im;
