@@ -1071,10 +1071,12 @@ entries and write the number consumed to ``RING_TAIL``. Both are free-running
 32-bit counts. The block writes entry ``k`` only when
 ``k - RING_TAIL < 2^RING_SIZE`` (modulo 2^32), and while the ring is full it stops
 and sets ``STATUS.RING_FULL`` and ``IRQ_STATUS.RING_FULL``. Keep ``RING_TAIL`` at
-or below ``RING_HEAD``. A read of ``RING_HEAD`` decided in the cycle in which it
-advances returns the old value. A write of ``RING_TAIL`` decided in the cycle in
-which an entry is issued is allowed, and the new tail counts from the next
-cycle.
+or below ``RING_HEAD``. After every reset, write ``RING_TAIL`` (0) again before
+the first commit, because a ``RING_TAIL`` write that waits through the reset
+lands on the cleared state. A read of ``RING_HEAD`` decided in the cycle in
+which it advances returns the old value. A write of ``RING_TAIL`` decided in the
+cycle in which an entry is issued is allowed, and the new tail counts from the
+next cycle.
 
 Every entry carries the frame number and a sequence number within the frame.
 Records of frame ``n`` have sequence 0 to ``R - 1`` and the summary has sequence

@@ -123,19 +123,22 @@ Entries are issued in order at up to one per cycle, and the writer does not
 wait for a response before the next write. Entry ``k`` of the running count is
 issued only while ``k - RING_TAIL`` is below ``2^RING_SIZE``, with the tail
 register as it reads in the cycle of the check. Its request carries the index
-``k mod 2^RING_SIZE``, and bits 255:224 of its data beat are zero.
+``k mod 2^RING_SIZE``, and bits 255:225 of its data beat are zero.
 
-``RING_HEAD`` advances by one in the cycle after each write response, error or
-not. A response with an error also raises ``ring_write_error`` in that cycle.
-The ring-full event (``STATUS.RING_FULL`` and ``IRQ_STATUS.RING_FULL``) is high
-in every cycle after one in which an entry was ready and the ring had no room.
-With no entry waiting the event is low, even when the ring is full.
+The writer takes each write response two cycles after its B handshake at the
+AXI port, and the cycles in this section count from that cycle. ``RING_HEAD``
+advances by one in the cycle of each write response, error or not. A response
+with an error also raises ``ring_write_error`` in the next cycle. The ring-full
+event (``STATUS.RING_FULL`` and ``IRQ_STATUS.RING_FULL``) is high in every cycle
+after one in which an entry was ready and the ring had no room. With no entry
+waiting the event is low, even when the ring is full.
 
 The frame-done event and the angle stage's done pulse come in the cycle after
-the summary's response. The summary is written only after every record of the
-frame has been composed, and so after every elevation DML result of the frame
-has been taken. The done pulse therefore also marks the end of the frame in
-elevation DML, which has no done output of its own.
+the summary's response, and ``IRQ_STATUS.FRAME_DONE`` reads 1 from the cycle
+after that. The summary is written only after every record of the frame has
+been composed, and so after every elevation DML result of the frame has been
+taken. The done pulse therefore also marks the end of the frame in elevation
+DML, which has no done output of its own.
 
 Coalescing
 ~~~~~~~~~~
@@ -151,6 +154,7 @@ fires when
 
 The event clears the count, and so does a summary's response. The pulse on
 ``records_irq`` comes in cycle ``c + 1``, and ``IRQ_STATUS.RECORDS`` reads 1 from
-cycle ``c + 2``. Both settings are compared in every cycle, so a lower
+cycle ``c + 2``, when ``RING_HEAD`` already counts every response the event
+covers. Both settings are compared in every cycle, so a lower
 ``COAL_COUNT`` written while records are counted fires in the next cycle. An
 event due in the cycle of a summary response is still raised.
