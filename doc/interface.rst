@@ -683,7 +683,7 @@ account wherever it compares a row with the CFAR noise estimate. Each
 demultiplexed channel carries the noise of ``M`` slot channels, so the CFAR
 estimate ``N`` of a DDM cell holds the per-channel noise 16 times, against
 ``16 N_tx`` times in TDM. Program ``DML_TAU_NOISE`` of a DDM frame with 16
-channels in the formula of :doc:`datapath` (4,104 where a TDM frame of 12
+channels in the formula of :doc:`datapath` (4,100 where a TDM frame of 12
 slots uses 342).
 
 Record fields

@@ -419,7 +419,7 @@ multiple ``k`` of the expected residual you program
 which is 342 for ``k`` = 1.5, ``|c|`` = 1 and ``N_ch`` = 192. For fewer
 transmit slots, raise it in proportion to ``192 / N_ch``. In a DDM frame each
 demultiplexed channel carries ``N * 2^(-2 e_d) / 16``, so ``N_ch`` is 16 there
-and the value is 4,104 for ``k`` = 1.5, whatever ``M`` and ``N_ddm``. With these values no
+and the value is 4,100 for ``k`` = 1.5, whatever ``M`` and ``N_ddm``. With these values no
 single target at 10 dB requested DML2 in 400 trials, and the few single targets
 near 15 to 20 dB that pass both terms have a ratio ``(E' - P1) / (E' - C2)``
 below 2. Pairs at 20 dB have a ratio above 7, so ``tau_2`` = 4 lies between
