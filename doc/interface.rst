@@ -1473,7 +1473,7 @@ otherwise give PSLVERR. A ``RING_SIZE`` value outside 4 to 16 gets PSLVERR.
    * - 0x088
      - ``CNT_STALL``
      - RO
-     - cycles with a frame start, or a generated frame, waiting for admission
+     - cycles with a frame start waiting for admission, or with a generated frame waiting from the cycle in which its request is served until its admission
    * - 0x08C
      - ``CNT_DISCARD``
      - RO
