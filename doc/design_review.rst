@@ -157,7 +157,7 @@ rows were fixed in the specification before design work.
    * - R22
      - The CFAR noise estimate of a DDM cell sums 16 M slot channels, but each demultiplexed channel carries the noise of M of them. With the TDM conversion the noise term was 10.8 to 13.3 dB off at M = 12, and only 74% to 87% of pairs at 20 dB requested the two-target hypothesis.
      - high
-     - The noise per channel of a DDM row is N x 2^(-2e) / 16. The factor 2^(-2e) is applied in the residual test and the beam SNR, the channel count stays in ``DML_TAU_NOISE`` (4,104 for a DDM frame), and the model does the same.
+     - The noise per channel of a DDM row is N x 2^(-2e) / 16. The factor 2^(-2e) is applied in the residual test and the beam SNR, the channel count stays in ``DML_TAU_NOISE`` (4,100 for a DDM frame), and the model does the same.
      - ``dml-pair-ddm``, ``test-dml``, ``top-ddm_geometry``
 
 Elevation DML
