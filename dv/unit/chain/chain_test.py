@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Range-Doppler chain unit test"""
+"""Ingest, range FFT and Doppler chain unit test"""
 
 import argparse
 import json
@@ -63,6 +63,22 @@ def make_samples(rng, case):
     return re, im
 
 
+def recip(case):
+    """RECIP_NS of the case, round(65536 / N_s) as after reset unless the case sets it"""
+    return case.get("recip_ns", (65536 + case["n_samp"] // 2) // case["n_samp"])
+
+
+def saturate(value, bits):
+    return np.clip(value, -(1 << (bits - 1)), (1 << (bits - 1)) - 1)
+
+
+def dc_removal(x, r):
+    """Mean-free 17-bit samples of every line (last axis), interference mitigation off"""
+    total = x.sum(axis=-1, keepdims=True)
+    mean = (total * r + (1 << 15)) >> 16
+    return saturate(x - mean, 17)
+
+
 def model(case, re, im, range_window, doppler_window, steps, codec=None):
     """Doppler cube, map and saturation counts of the frame. In the BFP format the
     range cube passes through the reference encoder and decoder."""
@@ -70,6 +86,8 @@ def model(case, re, im, range_window, doppler_window, steps, codec=None):
     blocks = n_range // 2
     rc = np.zeros((blocks, N_TX_MAX, N_LOOP_MAX, N_RX, 2, 2), dtype=np.int64)
     range_sat = 0
+    re = dc_removal(re, recip(case))
+    im = dc_removal(im, recip(case))
     for t in range(n_tx):
         for loop in range(n_loop):
             for x in range(N_RX):
@@ -135,11 +153,12 @@ def run_case(args, case, seed):
                f"+n_tx={case['n_tx']}", f"+n_loop={case['n_loop']}", f"+n_samp={case['n_samp']}",
                f"+n_range={case['n_range']}", f"+range_shift={case['range_shift']:x}",
                f"+doppler_shift={case['doppler_shift']:x}", f"+table_set={table_set}",
-               f"+bfp={int(case.get('bfp', False))}"]
+               f"+bfp={int(case.get('bfp', False))}", f"+recip_ns={recip(case)}"]
     command += [f"+{key}={value}" for key, value in case.get("knobs", {}).items()]
     command += args.run_args.split()
     print(f"chain_test: case {name}: {'BFP, ' if case.get('bfp') else ''}{case['n_tx']} slots, {case['n_loop']} loops, "
-          f"{case['n_samp']} samples, {case['n_range']} range bins, RANGE_SHIFT 0x{case['range_shift']:02X}, "
+          f"{case['n_samp']} samples, {case['n_range']} range bins, RECIP_NS {recip(case)}, "
+          f"RANGE_SHIFT 0x{case['range_shift']:02X}, "
           f"DOPPLER_SHIFT 0x{case['doppler_shift']:02X}, seed {seed}", flush=True)
     started = time.time()
     result = subprocess.run(command, cwd=work, capture_output=True, text=True, check=False)

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Range-Doppler chain SQNR"""
+"""Range-Doppler chain SQNR from the stream port"""
 
 import argparse
 import os
@@ -16,6 +16,7 @@ N_RANGE = 256
 RANGE_BIN = 40.37
 DOPPLER_BIN = 63.3
 AMPLITUDE = 32767
+RECIP_NS = (65536 + N_SAMP // 2) // N_SAMP
 
 
 def hann(points):
@@ -27,23 +28,31 @@ def phase_steps():
     return np.array([int(np.floor(2 ** 24 * t / (N_TX * 128) + 0.5)) for t in range(N_TX)])
 
 
-def tone_lines():
-    """Receiver-0 samples of slot t and loop l; slot t is sent t chirp periods into the loop."""
-    loops = np.arange(N_LOOP)[None, :, None]
-    slots = np.arange(N_TX)[:, None, None]
+def tone_lines(range_bin=RANGE_BIN, n_tx=N_TX, n_loop=N_LOOP, phase=0.4):
+    """Samples (slot, loop, sample) of one receiver. Slot t is sent t / N_TX chirp periods
+    into the loop, so the first slots and loops of a smaller frame are those of the full one."""
+    loops = np.arange(n_loop)[None, :, None]
+    slots = np.arange(n_tx)[:, None, None]
     n = np.arange(N_SAMP)[None, None, :]
-    phase = 2 * np.pi * (RANGE_BIN * n / 256 + DOPPLER_BIN * (loops + slots / N_TX) / 128) + 0.4
-    re = np.floor(AMPLITUDE * np.cos(phase) + 0.5).astype(np.int64)
-    im = np.floor(AMPLITUDE * np.sin(phase) + 0.5).astype(np.int64)
+    angle = 2 * np.pi * (range_bin * n / 256 + DOPPLER_BIN * (loops + slots / N_TX) / 128) + phase
+    re = np.floor(AMPLITUDE * np.cos(angle) + 0.5).astype(np.int64)
+    im = np.floor(AMPLITUDE * np.sin(angle) + 0.5).astype(np.int64)
     return re, im
 
 
-def reference(re, im, range_shift, doppler_shift):
-    """Double precision map of receiver 0 for every slot: (slot, range, Doppler)."""
+def range_reference(re, im, range_shift):
+    """Double precision range spectrum of every line (last axis) after ingest removed the
+    exact line mean"""
     x = re + 1j * im
+    x = x - x.mean(axis=-1, keepdims=True)
     w_r = hann(256) / 65536
+    return np.fft.fft(x * w_r, axis=-1) * 2.0 ** -bin(range_shift).count("1")
+
+
+def reference(re, im, range_shift, doppler_shift):
+    """Double precision map of one receiver for every slot: (slot, range, Doppler)."""
     w_d = hann(128) / 65536
-    spectrum = np.fft.fft(x * w_r[None, None, :], axis=2) * 2.0 ** -bin(range_shift).count("1")
+    spectrum = range_reference(re, im, range_shift)
     cube = np.fft.fft(spectrum * w_d[None, :, None], axis=1) * 2.0 ** -bin(doppler_shift).count("1")
     d = np.arange(128)
     d_s = np.where(d < 64, d, d - 128)
@@ -76,10 +85,12 @@ def main():
         for index, value in enumerate(phase_steps()):
             handle.write(f"2 0 {index} {int(value):x}\n")
 
-    print("sqnr: simulating range FFT and Doppler on a full-size frame", flush=True)
+    print(f"sqnr: simulating ingest (RECIP_NS {RECIP_NS}, interference mitigation and tone off), "
+          "range FFT and Doppler on a full-size frame", flush=True)
     started = time.time()
     command = [os.path.abspath(args.sim), f"+dir={work}", f"+range_shift={args.range_shift:x}",
-               f"+doppler_shift={args.doppler_shift:x}"] + args.run_args.split()
+               f"+doppler_shift={args.doppler_shift:x}", f"+recip_ns={RECIP_NS}"]
+    command += args.run_args.split()
     result = subprocess.run(command, cwd=work, check=False)
     print(f"sqnr: simulation took {time.time() - started:.0f} s", flush=True)
     if result.returncode != 0:
@@ -112,7 +123,8 @@ def main():
     for t in range(N_TX):
         print(f"sqnr: channel {16 * t:3d} (slot {t:2d}, receiver 0): {sqnr[t]:.2f} dB")
     print(f"sqnr: RANGE_SHIFT 0x{args.range_shift:02X}, DOPPLER_SHIFT 0x{args.doppler_shift:02X}, "
-          f"tone at range bin {RANGE_BIN}, Doppler bin {DOPPLER_BIN}, peak {peak:.0f}")
+          f"tone at range bin {RANGE_BIN}, Doppler bin {DOPPLER_BIN}, peak {peak:.0f}, "
+          "reference without the line mean")
     print(f"sqnr: channel 176 SQNR {sqnr[11]:.2f} dB (target 70 dB)")
     if sqnr[11] < 70:
         print("sqnr: FAIL below target")

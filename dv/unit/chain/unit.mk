@@ -1,10 +1,11 @@
-# Range-Doppler chain unit test and SQNR measurement
+# Ingest, range FFT and Doppler chain: unit test and SQNR measurement
 
 CHAIN_BUILD := $(BUILD)/chain
 CHAIN_SIM   := $(CHAIN_BUILD)/Vtb_chain
 CHAIN_SRC   := $(RTL_SHARED) $(RTL_MACROS) \
-               $(shell cat rtl/range_fft/range_fft.f) $(shell cat rtl/doppler/doppler.f) \
-               $(ASSERT_SHARED) \
+               $(shell cat rtl/ingest/ingest.f) $(shell cat rtl/range_fft/range_fft.f) \
+               $(shell cat rtl/doppler/doppler.f) \
+               $(ASSERT_SHARED) $(shell cat rtl/ingest/assert.f) \
                $(shell cat rtl/range_fft/assert.f) $(shell cat rtl/doppler/assert.f) \
                dv/unit/common/mrs_tb_pkg.sv dv/unit/common/mrs_tb_stream_src.sv \
                dv/unit/common/mrs_tb_mem.sv dv/unit/chain/tb_chain.sv
@@ -19,6 +20,7 @@ $(CHAIN_SIM): $(CHAIN_SRC)
 	$(VERILATOR) $(VL_SIM) --top-module tb_chain -Mdir $(CHAIN_BUILD)/obj -o ../Vtb_chain \
 	  $(CHAIN_SRC)
 
+# Samples at the stream port, through ingest at its reset settings, the range FFT and Doppler
 sqnr: $(CHAIN_SIM)
 	@echo "== chain: SQNR of a full-scale tone"
 	$(PYTHON) dv/unit/chain/sqnr.py --sim $(CHAIN_SIM) --work $(CHAIN_BUILD)/run --run-args "$(VL_RUN)"
