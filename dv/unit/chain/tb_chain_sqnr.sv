@@ -1,0 +1,7 @@
+// Range-cube SQNR testbench
+
+module tb_chain_sqnr;
+
+  tb_chain u_chain ();
+
+endmodule
