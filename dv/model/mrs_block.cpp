@@ -661,7 +661,7 @@ void mrs_model::line_done() {
   const uint32_t *cfg = frame.cfg;
 
   // Condition and transform the line
-  uint32_t conditioned[MRS_N_SAMP_MAX];
+  int32_t conditioned[2 * MRS_N_SAMP_MAX];
   uint32_t info[2] = {0, 0};
   mrs_ingest_line(cfg, line.data(), conditioned, info);
   if (info[0]) clip_flags |= 1u << line_rx;

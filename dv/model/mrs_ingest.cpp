@@ -31,7 +31,7 @@ const int64_t kTaper[16][15] = {
 
 }  // namespace
 
-extern "C" void mrs_ingest_line(const uint32_t *cfg, const uint32_t *samples, uint32_t *out,
+extern "C" void mrs_ingest_line(const uint32_t *cfg, const uint32_t *samples, int32_t *out,
                                 uint32_t *info) {
   const int n_samp = static_cast<int>(cfg[MRS_CFG_N_SAMP] & 0x1FF);
   const int64_t recip = cfg[MRS_CFG_RECIP_NS] & 0xFFFF;
@@ -54,8 +54,8 @@ extern "C" void mrs_ingest_line(const uint32_t *cfg, const uint32_t *samples, ui
   const int64_t mean_q = (sum_q * recip + (1 << 15)) >> 16;
   int64_t u_i[MRS_N_SAMP_MAX], u_q[MRS_N_SAMP_MAX];
   for (int n = 0; n < n_samp; n++) {
-    u_i[n] = saturate(sample_i(samples[n]) - mean_i, 16);
-    u_q[n] = saturate(sample_q(samples[n]) - mean_q, 16);
+    u_i[n] = saturate(sample_i(samples[n]) - mean_i, kCondBits);
+    u_q[n] = saturate(sample_q(samples[n]) - mean_q, kCondBits);
   }
 
   // Interference zeroing and taper
@@ -83,8 +83,11 @@ extern "C" void mrs_ingest_line(const uint32_t *cfg, const uint32_t *samples, ui
     }
   }
 
-  for (int n = 0; n < n_samp; n++)
-    out[n] = sample_pack(static_cast<int32_t>(u_i[n]), static_cast<int32_t>(u_q[n]));
+  // Pass I and Q as separate 17-bit values
+  for (int n = 0; n < n_samp; n++) {
+    out[2 * n] = static_cast<int32_t>(u_i[n]);
+    out[2 * n + 1] = static_cast<int32_t>(u_q[n]);
+  }
   info[0] = clip ? 1 : 0;
   info[1] = zeroed;
 }

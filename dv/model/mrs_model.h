@@ -270,12 +270,14 @@ uint64_t mrs_nci_decode(uint32_t entry);
  * events come back through the info arguments where the unit has them.
  */
 
-/* Condition one line of n_samp samples; info[0] clip flag, info[1] samples zeroed */
-void mrs_ingest_line(const uint32_t *cfg, const uint32_t *samples, uint32_t *out,
+/* Condition one line of n_samp samples into 17-bit values, out[2n] = I and out[2n + 1] = Q;
+   info[0] clip flag, info[1] samples zeroed */
+void mrs_ingest_line(const uint32_t *cfg, const uint32_t *samples, int32_t *out,
                      uint32_t *info);
 
-/* Window and transform one conditioned line; out holds 256 bins, returns saturation events */
-uint32_t mrs_range_fft(const uint32_t *cfg, const uint32_t *window, const uint32_t *line,
+/* Window and transform one conditioned line, line[2n] = I and line[2n + 1] = Q; out holds
+   256 bins as packed 16-bit samples, returns saturation events */
+uint32_t mrs_range_fft(const uint32_t *cfg, const uint32_t *window, const int32_t *line,
                        uint32_t *out);
 
 /* Doppler transform of one channel of one range bin: in holds n_loop samples in loop

@@ -9,6 +9,9 @@
 
 namespace mrs {
 
+// Width of a conditioned sample from ingest to the range FFT
+constexpr int kCondBits = 17;
+
 inline int32_t sample_i(uint32_t word) { return static_cast<int16_t>(word & 0xFFFF); }
 inline int32_t sample_q(uint32_t word) { return static_cast<int16_t>(word >> 16); }
 

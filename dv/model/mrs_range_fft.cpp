@@ -28,7 +28,7 @@ int64_t clamp_flag(int64_t value, int bits, bool &clamped) {
 }  // namespace
 
 extern "C" uint32_t mrs_range_fft(const uint32_t *cfg, const uint32_t *window,
-                                  const uint32_t *line, uint32_t *out) {
+                                  const int32_t *line, uint32_t *out) {
   static const RangeTwiddles tw;
   const uint32_t n_samp = cfg[MRS_CFG_N_SAMP] & 0x1FF;
   const uint32_t n_range = cfg[MRS_CFG_N_RANGE] & 0x1FF;
@@ -39,8 +39,8 @@ extern "C" uint32_t mrs_range_fft(const uint32_t *cfg, const uint32_t *window,
   // Window over the zero-padded line
   for (uint32_t n = 0; n < 256; n++) {
     const int64_t w = window[n] & 0xFFFF;
-    const int64_t y_i = n < n_samp ? sample_i(line[n]) : 0;
-    const int64_t y_q = n < n_samp ? sample_q(line[n]) : 0;
+    const int64_t y_i = n < n_samp ? line[2 * n] : 0;
+    const int64_t y_q = n < n_samp ? line[2 * n + 1] : 0;
     re[n] = (y_i * w + (1 << 11)) >> 12;
     im[n] = (y_q * w + (1 << 11)) >> 12;
   }
