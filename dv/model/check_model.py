@@ -42,6 +42,9 @@ EL_RESET = (0x0800, 1311, 304, 16384)
 EL_STEER = 64
 EL_OFFSETS = 32
 
+# Off-bin tones (range bin, phase) of the 17-bit conditioning checks
+TONES = ((40.37, 0.25), (63.48, 1.0), (58.60, 2.0), (87.61, 3.0))
+
 failures = []
 checks = 0
 
@@ -56,11 +59,12 @@ def check(condition, message):
 
 def load(path):
     lib = ctypes.CDLL(path)
-    lib.mrs_range_fft.argtypes = [U32, U32, U32, U32]
+    lib.mrs_range_fft.argtypes = [U32, U32, I32, U32]
     lib.mrs_range_fft.restype = ctypes.c_uint32
     lib.mrs_doppler_fft.argtypes = [U32, U32, ctypes.c_uint32, U32, U32]
     lib.mrs_doppler_fft.restype = ctypes.c_uint32
-    lib.mrs_ingest_line.argtypes = [U32, U32, U32, U32]
+    lib.mrs_ingest_line.argtypes = [U32, U32, I32, U32]
+    lib.mrs_ingest_line.restype = None
     lib.mrs_cfar.argtypes = [U32, U16, U64, U32, U32]
     lib.mrs_cfar.restype = ctypes.c_uint32
     lib.mrs_nci_encode.argtypes = [ctypes.c_uint64]
@@ -136,6 +140,138 @@ def windows():
             np.array(mrs_scene.window_words("hann", 128), np.uint32))
 
 
+def components(words):
+    words = np.asarray(words, np.uint32)
+    return ((words & 0xFFFF).astype(np.int16).astype(np.int64),
+            (words >> 16).astype(np.int16).astype(np.int64))
+
+
+def interleave(i, q):
+    line = np.zeros(2 * len(i), np.int32)
+    line[0::2] = i
+    line[1::2] = q
+    return line
+
+
+def hann_words(points=256):
+    n = np.arange(points)
+    return np.minimum(65535, np.floor(65536 * 0.5 * (1 - np.cos(2 * np.pi * n / points)) + 0.5)
+                      ).astype(np.uint32)
+
+
+def run_ingest(lib, cfg, words):
+    out = np.zeros(2 * 256, np.int32)
+    info = np.zeros(2, np.uint32)
+    padded = np.zeros(256, np.uint32)
+    padded[:len(words)] = words
+    lib.mrs_ingest_line(cfg, padded, out, info)
+    n_samp = len(words)
+    return out[0:2 * n_samp:2].astype(np.int64), out[1:2 * n_samp:2].astype(np.int64), info
+
+
+def ingest_reference(words, recip, enable=False, taper=0, threshold=0):
+    """Conditioned I and Q, zeroed samples and the mean-free values before saturation"""
+    xi, xq = components(words)
+    mean_i = (int(xi.sum()) * recip + 2**15) >> 16
+    mean_q = (int(xq.sum()) * recip + 2**15) >> 16
+    free_i, free_q = xi - mean_i, xq - mean_q
+    u_i = np.clip(free_i, -65536, 65535)
+    u_q = np.clip(free_q, -65536, 65535)
+    hit = (xi * xi + xq * xq > threshold) if enable else np.zeros(len(xi), bool)
+    zeros = np.flatnonzero(hit)
+    for n in range(len(xi)):
+        if hit[n]:
+            u_i[n] = u_q[n] = 0
+            continue
+        distance = np.min(np.abs(zeros - n)) if len(zeros) else 1 << 20
+        if 1 <= distance <= taper:
+            weight = round(65536 * (1 - np.cos(np.pi * distance / (taper + 1))) / 2)
+            u_i[n] = (int(u_i[n]) * weight + 2**15) >> 16
+            u_q[n] = (int(u_q[n]) * weight + 2**15) >> 16
+    return u_i, u_q, hit, free_i, free_q
+
+
+def beyond(values, bits):
+    return (values < -(1 << (bits - 1))) | (values >= 1 << (bits - 1))
+
+
+def range_fft_reference(y_i, y_q, window, shift, n_range):
+    """Range FFT arithmetic on lines of 256 zero-padded 17-bit samples, one line per row.
+    Returns the kept bins and, per line, whether an internal value or a kept bin clamped"""
+    lines = y_i.shape[0]
+    internal = np.zeros(lines, bool)
+    output = np.zeros(lines, bool)
+
+    def clamp(values, bits, flags):
+        low, high = -(1 << (bits - 1)), (1 << (bits - 1)) - 1
+        clamped = np.clip(values, low, high)
+        flags |= np.any(clamped != values, axis=1)
+        return clamped
+
+    # Window, 21-bit result
+    w = np.asarray(window, np.int64)
+    re = (np.asarray(y_i, np.int64) * w + 2**11) >> 12
+    im = (np.asarray(y_q, np.int64) * w + 2**11) >> 12
+
+    def stage(index, s_re, s_im):
+        if (shift >> index) & 1:
+            s_re, s_im = (s_re + 1) >> 1, (s_im + 1) >> 1
+        return clamp(s_re, 24, internal), clamp(s_im, 24, internal)
+
+    e_all = np.arange(256)
+    cos_table = np.round(16384 * np.cos(2 * np.pi * e_all / 256)).astype(np.int64)
+    sin_table = np.round(-16384 * np.sin(2 * np.pi * e_all / 256)).astype(np.int64)
+    for p in range(4):
+        size = 256 >> (2 * p)
+        bases = np.arange(0, 256, size)
+
+        # First butterfly of the pair
+        a = (bases[:, None] + np.arange(size // 2)).ravel()
+        b = a + size // 2
+        sum_re, sum_im = stage(2 * p, re[:, a] + re[:, b], im[:, a] + im[:, b])
+        dif_re, dif_im = stage(2 * p, re[:, a] - re[:, b], im[:, a] - im[:, b])
+        re[:, a], im[:, a], re[:, b], im[:, b] = sum_re, sum_im, dif_re, dif_im
+
+        # Second butterfly, the upper half turned by -j
+        for half in (0, 1):
+            a = ((bases + half * size // 2)[:, None] + np.arange(size // 4)).ravel()
+            b = a + size // 4
+            b_re, b_im = (im[:, b], -re[:, b]) if half else (re[:, b], im[:, b])
+            sum_re, sum_im = stage(2 * p + 1, re[:, a] + b_re, im[:, a] + b_im)
+            dif_re, dif_im = stage(2 * p + 1, re[:, a] - b_re, im[:, a] - b_im)
+            re[:, a], im[:, a], re[:, b], im[:, b] = sum_re, sum_im, dif_re, dif_im
+
+        # Twiddles between pairs
+        if p < 3:
+            q = e_all % size
+            bits = size.bit_length() - 1
+            k1, k2 = (q >> (bits - 1)) & 1, (q >> (bits - 2)) & 1
+            e = (4 ** p) * (q % (size // 4)) * (k1 + 2 * k2)
+            c, s = cos_table[e], sin_table[e]
+            re, im = (clamp((re * c - im * s + 2**13) >> 14, 24, internal),
+                      clamp((re * s + im * c + 2**13) >> 14, 24, internal))
+
+    # Kept bins in natural order
+    order = np.array([int("{:08b}".format(k)[::-1], 2) for k in range(256)])[:n_range]
+    x_i = clamp((re[:, order] + 8) >> 4, 16, output)
+    x_q = clamp((im[:, order] + 8) >> 4, 16, output)
+    return x_i, x_q, internal, output
+
+
+def run_range_fft(lib, cfg, window, y_i, y_q):
+    """Model bins of each line (rows of y_i and y_q) and its saturation events"""
+    n_range = int(cfg[CFG["n_range"]]) & 0x1FF
+    window = np.asarray(window, np.uint32)
+    x_i = np.zeros((len(y_i), n_range), np.int64)
+    x_q = np.zeros((len(y_i), n_range), np.int64)
+    events = np.zeros(len(y_i), np.int64)
+    out = np.zeros(256, np.uint32)
+    for k in range(len(y_i)):
+        events[k] = lib.mrs_range_fft(cfg, window, interleave(y_i[k], y_q[k]), out)
+        x_i[k], x_q[k] = components(out[:n_range])
+    return x_i, x_q, events
+
+
 # Transforms
 
 def check_range_fft(lib, rng):
@@ -144,7 +280,7 @@ def check_range_fft(lib, rng):
     window = np.full(256, 65535, np.uint32)
     line = pack((rng.standard_normal(256) + 1j * rng.standard_normal(256)) * 3000)
     out = np.zeros(256, np.uint32)
-    lib.mrs_range_fft(cfg, window, line, out)
+    lib.mrs_range_fft(cfg, window, interleave(*components(line)), out)
     reference = np.fft.fft(unpack(line) * 65535 / 65536) / 256
     error = np.max(np.abs(unpack(out) - reference))
     check(error < 1.5, "largest error %.2f LSB with every stage halved" % error)
@@ -152,8 +288,81 @@ def check_range_fft(lib, rng):
     # Saturation is flagged only where a value clamps
     cfg = config(n_samp=256, n_range=256, range_shift=0x00)
     tone = pack(32000 * np.exp(2j * np.pi * 5 * np.arange(256) / 256))
-    events = lib.mrs_range_fft(cfg, window, tone, out)
+    events = lib.mrs_range_fft(cfg, window, interleave(*components(tone)), out)
     check(events == 1, "unshifted full-scale tone gives one saturation event")
+
+
+def check_range_fft_17bit(lib, rng):
+    print("range FFT on 17-bit samples against an integer NumPy version")
+    n = np.arange(256)
+    hann = hann_words()
+    rect = np.full(256, 65535, np.uint32)
+    uneven = rng.integers(0, 65536, 256).astype(np.uint32)
+
+    # Spread lines: uniform 17-bit values, rails among noise, random rails
+    uniform = rng.integers(-65536, 65536, (2, 6, 256))
+    sparse = np.round(rng.standard_normal((2, 6, 256)) * 4000).astype(np.int64)
+    for line in range(6):
+        places = rng.choice(256, 12, replace=False)
+        sparse[0, line, places[:6]] = -65536
+        sparse[0, line, places[6:]] = 65535
+        sparse[1, line, places[:3]] = 65535
+        sparse[1, line, places[3:9]] = -65536
+    rails = np.where(rng.integers(0, 2, (2, 4, 256)) == 1, 65535, -65536)
+    spread = np.concatenate([uniform, sparse, rails], axis=1)
+
+    # Concentrated lines: 17-bit tones and rails at the Nyquist bin, all in dropped bins
+    off_bin = np.round(65535 * np.exp(2j * np.pi * 200.3 * n / 256))
+    on_bin = np.round(65535 * np.exp(2j * np.pi * 192 * n / 256))
+    nyquist = np.where(n % 2 == 0, 65535, -65536)
+    concentrated = np.stack([
+        np.stack([off_bin.real, on_bin.real, nyquist, nyquist]),
+        np.stack([off_bin.imag, on_bin.imag, -1 - nyquist, nyquist])]).astype(np.int64)
+    spread_n_range = 256
+    concentrated_n_range = 128
+
+    for shift in (0xFE, 0xFC):
+        for name, window, lines, n_range, spread_lines in (
+                ("Hann", hann, spread, spread_n_range, True),
+                ("uneven", uneven, spread, spread_n_range, True),
+                ("rectangular", rect, concentrated, concentrated_n_range, False)):
+            # The 0xFC gain of two takes rails on every sample past 16 bits at the output
+            if shift == 0xFC and spread_lines:
+                lines = lines[:, :12]
+            cfg = config(n_samp=256, n_range=n_range, range_shift=shift)
+            got_i, got_q, events = run_range_fft(lib, cfg, window, lines[0], lines[1])
+            want_i, want_q, internal, output = range_fft_reference(lines[0], lines[1], window,
+                                                                   shift, n_range)
+            rails_seen = (np.any(lines == -65536, axis=(0, 2)) & np.any(lines == 65535, axis=(0, 2)))
+            check(np.array_equal(got_i, want_i) and np.array_equal(got_q, want_q),
+                  "RANGE_SHIFT 0x%02X, %s window: %d lines (%d with -65536 and 65535) agree "
+                  "bin for bin" % (shift, name, len(lines[0]), int(rails_seen.sum())))
+            check(not np.any(events) and not np.any(internal | output),
+                  "RANGE_SHIFT 0x%02X, %s window: no saturation event (model %d, NumPy %d)"
+                  % (shift, name, int(np.count_nonzero(events)),
+                     int(np.count_nonzero(internal | output))))
+
+    # Kept bins of a 17-bit DC line clamp at the output, one event
+    cfg = config(n_samp=256, n_range=256, range_shift=0xFE)
+    dc = np.full((1, 256), -65536)
+    got_i, got_q, events = run_range_fft(lib, cfg, rect, dc, dc)
+    want_i, want_q, internal, output = range_fft_reference(dc, dc, rect, 0xFE, 256)
+    check(np.array_equal(got_i, want_i) and np.array_equal(got_q, want_q) and
+          events[0] == 1 and output[0] and not internal[0],
+          "17-bit DC line: bin 0 at %d, one event, no internal clamp" % got_i[0, 0])
+
+    # Samples past N_s are padding, whatever the line buffer holds
+    cfg = config(n_samp=200, n_range=256, range_shift=0xFE)
+    line_i, line_q = uniform[0, 0].copy(), uniform[1, 0].copy()
+    out = np.zeros(256, np.uint32)
+    events = lib.mrs_range_fft(cfg, hann, interleave(line_i, line_q), out)
+    line_i[200:] = line_q[200:] = 0
+    want_i, want_q, internal, output = range_fft_reference(line_i[None], line_q[None], hann,
+                                                           0xFE, 256)
+    got_i, got_q = components(out)
+    check(np.array_equal(got_i, want_i[0]) and np.array_equal(got_q, want_q[0]) and
+          events == int(internal[0] | output[0]),
+          "N_s of 200 pads the line with zeros")
 
 
 def check_doppler_fft(lib, rng):
@@ -193,7 +402,7 @@ def check_chain_sqnr(lib):
         cube = np.zeros((128, 256), complex)
         out = np.zeros(256, np.uint32)
         info = np.zeros(2, np.uint32)
-        conditioned = np.zeros(256, np.uint32)
+        conditioned = np.zeros(512, np.int32)
         for loop in range(128):
             lib.mrs_ingest_line(cfg, words[loop], conditioned, info)
             lib.mrs_range_fft(cfg, range_window, conditioned, out)
@@ -219,6 +428,16 @@ def check_chain_sqnr(lib):
 
 # Ingest and beamformer
 
+def full_scale_tones():
+    """Off-bin tones of amplitude 32767 on 256 samples, packed"""
+    n = np.arange(256)
+    tones = []
+    for rbin, phase in TONES:
+        x = 32767 * np.exp(1j * (2 * np.pi * rbin * n / 256 + phase))
+        tones.append(pack(np.floor(x.real + 0.5) + 1j * np.floor(x.imag + 0.5)))
+    return tones
+
+
 def check_ingest(lib, rng):
     print("ingest against an integer NumPy version")
     n_samp, taper, threshold = 64, 5, 20000 ** 2
@@ -228,33 +447,95 @@ def check_ingest(lib, rng):
     x[20:24] *= 12
     x[50] = 32767 + 100j
     words = pack(x)
-    out = np.zeros(256, np.uint32)
-    info = np.zeros(2, np.uint32)
-    lib.mrs_ingest_line(cfg, words, out, info)
-    xi = (words & 0xFFFF).astype(np.int16).astype(np.int64)
-    xq = (words >> 16).astype(np.int16).astype(np.int64)
-    recip = round(65536 / n_samp)
-    mean_i = (int(xi.sum()) * recip + 2**15) >> 16
-    mean_q = (int(xq.sum()) * recip + 2**15) >> 16
-    u_i = np.clip(xi - mean_i, -32768, 32767)
-    u_q = np.clip(xq - mean_q, -32768, 32767)
-    hit = xi * xi + xq * xq > threshold
-    zeros = np.flatnonzero(hit)
-    for n in range(n_samp):
-        if hit[n]:
-            u_i[n] = u_q[n] = 0
-            continue
-        distance = np.min(np.abs(zeros - n)) if len(zeros) else 1 << 20
-        if 1 <= distance <= taper:
-            weight = round(65536 * (1 - np.cos(np.pi * distance / (taper + 1))) / 2)
-            u_i[n] = (u_i[n] * weight + 2**15) >> 16
-            u_q[n] = (u_q[n] * weight + 2**15) >> 16
-    got_i = (out[:n_samp] & 0xFFFF).astype(np.int16)
-    got_q = (out[:n_samp] >> 16).astype(np.int16)
+    got_i, got_q, info = run_ingest(lib, cfg, words)
+    u_i, u_q, hit, _, _ = ingest_reference(words, round(65536 / n_samp), True, taper, threshold)
     check(np.array_equal(got_i, u_i) and np.array_equal(got_q, u_q),
           "DC removal, zeroing and taper agree sample for sample")
     check(info[0] == 1 and info[1] == int(hit.sum()),
           "clip flag %d and %d zeroed samples" % (info[0], info[1]))
+
+
+def check_ingest_17bit(lib, rng):
+    print("ingest of mean-free samples past 16 bits")
+
+    # Full-scale off-bin tones keep x[n] - m exactly
+    cfg = config(n_samp=256, recip_ns=256, intf_ctrl=0)
+    for (rbin, _), words in zip(TONES, full_scale_tones()):
+        got_i, got_q, info = run_ingest(lib, cfg, words)
+        xi, xq = components(words)
+        mean_i = (int(xi.sum()) * 256 + 2**15) >> 16
+        mean_q = (int(xq.sum()) * 256 + 2**15) >> 16
+        wide = int(np.count_nonzero(beyond(xi - mean_i, 16)) +
+                   np.count_nonzero(beyond(xq - mean_q, 16)))
+        check(np.array_equal(got_i, xi - mean_i) and np.array_equal(got_q, xq - mean_q) and
+              wide >= 4,
+              "tone at bin %.2f, mean (%d, %d): u[n] = x[n] - m on every sample, %d components "
+              "past 16 bits, largest %d" % (rbin, mean_i, mean_q, wide,
+                                            max(np.abs(got_i).max(), np.abs(got_q).max())))
+
+    # A RECIP_NS above round(65536 / N_s) saturates at 17 bits
+    n_samp = 64
+    x = np.round(rng.standard_normal(n_samp) * 1500) + 28000 + \
+        1j * (np.round(rng.standard_normal(n_samp) * 1500) - 28000)
+    x[5:9] = -32768 + 32767j
+    x[40:42] = 0
+    words = pack(x)
+    for recip in (2 * round(65536 / n_samp), 65535):
+        cfg = config(n_samp=n_samp, recip_ns=recip, intf_ctrl=0)
+        got_i, got_q, _ = run_ingest(lib, cfg, words)
+        u_i, u_q, _, free_i, free_q = ingest_reference(words, recip)
+        saturated = int(np.count_nonzero(beyond(free_i, 17)) + np.count_nonzero(beyond(free_q, 17)))
+        between = int(np.count_nonzero(beyond(free_i, 16) & ~beyond(free_i, 17)) +
+                      np.count_nonzero(beyond(free_q, 16) & ~beyond(free_q, 17)))
+        check(np.array_equal(got_i, u_i) and np.array_equal(got_q, u_q) and saturated > 0 and
+              got_i.min() == -65536 and got_q.max() == 65535,
+              "RECIP_NS %d: %d components saturated to 17 bits, %d exact between 16 and 17 bits"
+              % (recip, saturated, between))
+
+    # Taper on 17-bit values next to a zeroed run
+    n_samp, taper, threshold = 96, 15, 1500000000
+    x = np.round(rng.standard_normal(n_samp) * 2000) - 24000 + \
+        1j * (np.round(rng.standard_normal(n_samp) * 2000) + 22000)
+    x[40:44] = 32767 - 32768j
+    x[24:40] = 32767 + 1000j
+    x[44:60] = 32767 - 500j
+    x[80] = -32768 + 32767j
+    x[81:88] = -30000 + 32767j
+    words = pack(x)
+    cfg = config(n_samp=n_samp, recip_ns=round(65536 / n_samp), intf_ctrl=0x1 | (taper << 8),
+                 intf_threshold=threshold)
+    got_i, got_q, info = run_ingest(lib, cfg, words)
+    u_i, u_q, hit, free_i, free_q = ingest_reference(words, round(65536 / n_samp), True, taper,
+                                                     threshold)
+    zeros = np.flatnonzero(hit)
+    distance = np.min(np.abs(np.arange(n_samp)[:, None] - zeros[None, :]), axis=1)
+    tapered = ~hit & (distance >= 1) & (distance <= taper)
+    wide_tapered = int(np.count_nonzero(tapered & (beyond(free_i, 16) | beyond(free_q, 16))))
+    wide_out = int(np.count_nonzero(beyond(u_i, 16) | beyond(u_q, 16)))
+    check(np.array_equal(got_i, u_i) and np.array_equal(got_q, u_q) and wide_tapered >= 8 and
+          wide_out > 0 and not np.any(beyond(got_i, 17) | beyond(got_q, 17)),
+          "T = 15: %d tapered samples past 16 bits before the taper, %d past 16 bits after, "
+          "%d zeroed" % (wide_tapered, wide_out, int(info[1])))
+    check(info[1] == len(zeros), "%d zeroed samples counted" % info[1])
+
+
+def check_range_cube_sqnr(lib):
+    print("range cube SQNR of full-scale off-bin tones after DC removal")
+    cfg = config(n_samp=256, n_range=256, recip_ns=256, intf_ctrl=0, range_shift=0xFE)
+    window = hann_words()
+    out = np.zeros(256, np.uint32)
+    for (rbin, _), words in zip(TONES, full_scale_tones()):
+        conditioned = np.zeros(512, np.int32)
+        info = np.zeros(2, np.uint32)
+        lib.mrs_ingest_line(cfg, words, conditioned, info)
+        events = lib.mrs_range_fft(cfg, window, conditioned, out)
+        xi, xq = components(words)
+        x = xi + 1j * xq
+        reference = np.fft.fft((x - x.mean()) * window / 65536) / 128
+        error = unpack(out) - reference
+        sqnr = 10 * np.log10(np.sum(np.abs(reference) ** 2) / np.sum(np.abs(error) ** 2))
+        check(sqnr >= 70 and events == 0,
+              "tone at bin %.2f: SQNR %.1f dB, %d saturation events" % (rbin, sqnr, events))
 
 
 def check_beamformer(lib, rng):
@@ -2928,9 +3209,12 @@ def main():
         return 1 if failures else 0
     rng = np.random.default_rng(11)
     check_range_fft(lib, rng)
+    check_range_fft_17bit(lib, np.random.default_rng(53))
     check_doppler_fft(lib, rng)
     check_chain_sqnr(lib)
     check_ingest(lib, rng)
+    check_ingest_17bit(lib, np.random.default_rng(59))
+    check_range_cube_sqnr(lib)
     check_beamformer(lib, rng)
     check_cfar(lib)
     check_dml(lib, rng, args.trials)
