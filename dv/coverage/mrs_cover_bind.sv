@@ -105,6 +105,30 @@ bind mrs_ingest_rx mrs_ingest_cover u_cover (
                           (user.loop == '0) && beat_valid)
 );
 
+bind mrs_ingest_cond mrs_ingest_cond_cover #(
+  .SUM_W  (SUM_W),
+  .RECIP_W(RECIP_W),
+  .COND_W (COND_W),
+  .IDX_W  (SAMP_IDX_W),
+  .RX_W   (RX_W),
+  .TX_W   (TX_W),
+  .LOOP_W (LOOP_W)
+) u_cond_cover (
+  .clk       (clk),
+  .rst_n     (rst_n),
+  .job_take  (job_valid && job_ready && (job.kind == JOB_LINE)),
+  .job_sum_i (job.sum_i),
+  .job_sum_q (job.sum_q),
+  .job_recip (job.recip),
+  .job_n_samp(job.n_samp),
+  .job_rx    (job.rx),
+  .job_tx    (job.tx),
+  .job_loop  (job.loop),
+  .out_take  (smp.valid && smp.ready),
+  .out_data  (smp.data),
+  .link_bits ($bits(smp.data))
+);
+
 bind mrs_cfar mrs_cfar_cover #(
   .RANGE_W  (mrs_pkg::RANGE_W),
   .DOPPLER_W(mrs_pkg::DOPPLER_W),

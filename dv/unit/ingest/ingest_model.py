@@ -3,6 +3,7 @@
 import math
 
 N_RX = 16
+COND_W = 17
 
 
 def taper_weight(taper, distance):
@@ -11,8 +12,12 @@ def taper_weight(taper, distance):
     return int(math.floor(value + 0.5))
 
 
+def saturate(value, width):
+    return max(-(1 << (width - 1)), min((1 << (width - 1)) - 1, value))
+
+
 def saturate16(value):
-    return max(-32768, min(32767, value))
+    return saturate(value, 16)
 
 
 def stub_sum(slot, loop, tx, rx, beat, first):
@@ -51,20 +56,33 @@ def generated_beats(cfg):
     return beats
 
 
-def condition_line(samples, recip, enable, threshold, taper):
-    """Return the conditioned line, its clip flag and the zeroed count.
+def line_mean(samples, recip):
+    """Line mean m of I and Q, formed at full width and not clamped."""
+    sum_i = sum(s[0] for s in samples)
+    sum_q = sum(s[1] for s in samples)
+    return (sum_i * recip + (1 << 15)) >> 16, (sum_q * recip + (1 << 15)) >> 16
 
-    samples: list of (i, q) input integers.
+
+def condition_detail(samples, recip, enable, threshold, taper, width=COND_W):
+    """Condition one line and say where its values went beyond 16 bits.
+
+    width is the saturation of the mean-free sample u[n]. The design takes 17
+    bits, and 16 gives the arithmetic of the earlier specification, which the
+    test uses to show that a case tells the two apart.
     """
     n_samp = len(samples)
     clip = any(v in (-32768, 32767) for sample in samples for v in sample)
-    sum_i = sum(s[0] for s in samples)
-    sum_q = sum(s[1] for s in samples)
-    mean_i = (sum_i * recip + (1 << 15)) >> 16
-    mean_q = (sum_q * recip + (1 << 15)) >> 16
-    u = [(saturate16(i - mean_i), saturate16(q - mean_q)) for i, q in samples]
+    mean_i, mean_q = line_mean(samples, recip)
+    exact = [(i - mean_i, q - mean_q) for i, q in samples]
+    u = [(saturate(i, width), saturate(q, width)) for i, q in exact]
+    high = sum(1 for pair in exact for v in pair if v > (1 << (width - 1)) - 1)
+    low = sum(1 for pair in exact for v in pair if v < -(1 << (width - 1)))
+    detail = dict(clip=clip, zeroed=0, mean=(mean_i, mean_q), exact=exact, sat_high=high,
+                  sat_low=low, wide=sum(1 for pair in u for v in pair if not -32768 <= v <= 32767),
+                  tapered=[], tapered_wide=0)
     if not enable:
-        return u, clip, 0
+        detail["out"] = u
+        return detail
     zeroed = [i * i + q * q > threshold for i, q in samples]
     marks = [n for n in range(n_samp) if zeroed[n]]
     out = []
@@ -76,9 +94,22 @@ def condition_line(samples, recip, enable, threshold, taper):
         if distance is not None and 1 <= distance <= taper:
             weight = taper_weight(taper, distance)
             out.append(((u[n][0] * weight + (1 << 15)) >> 16, (u[n][1] * weight + (1 << 15)) >> 16))
+            detail["tapered"].append(n)
+            detail["tapered_wide"] += any(not -32768 <= v <= 32767 for v in u[n])
         else:
             out.append(u[n])
-    return out, clip, len(marks)
+    detail["out"] = out
+    detail["zeroed"] = len(marks)
+    return detail
+
+
+def condition_line(samples, recip, enable, threshold, taper, width=COND_W):
+    """Return the conditioned line, its clip flag and the zeroed count.
+
+    samples: list of (i, q) input integers.
+    """
+    detail = condition_detail(samples, recip, enable, threshold, taper, width)
+    return detail["out"], detail["clip"], detail["zeroed"]
 
 
 class IngestModel:

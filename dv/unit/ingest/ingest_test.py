@@ -27,8 +27,14 @@ def line_data(rng, spec, n_samp, line=0):
     n = np.arange(n_samp)
     level = spec.get("level", 2000)
     offset = spec.get("offset", 0)
-    x = offset * (1 + 0.5j) + rng.normal(0, level, n_samp) + 1j * rng.normal(0, level, n_samp)
-    x += level * np.exp(2j * np.pi * rng.uniform(0, 0.5) * n)
+    if "tone_bins" in spec:
+        # Off-bin tone of a 256-point transform, line k at bin k of the list
+        frequency = spec["tone_bins"][line % len(spec["tone_bins"])] / 256.0
+        phase = rng.uniform(0, 2 * np.pi)
+        x = offset * (1 + 0.5j) + spec["amplitude"] * np.exp(1j * (2 * np.pi * frequency * n + phase))
+    else:
+        x = offset * (1 + 0.5j) + rng.normal(0, level, n_samp) + 1j * rng.normal(0, level, n_samp)
+        x += level * np.exp(2j * np.pi * rng.uniform(0, 0.5) * n)
     re = np.round(x.real)
     im = np.round(x.imag)
     for _ in range(spec.get("bursts", 0)):
@@ -58,8 +64,9 @@ def word(sample):
     return ((q & 0xFFFF) << 16) | (i & 0xFFFF)
 
 
-def frame_beats(rng, spec, cfg):
-    """Beats of one frame, with at most one violation."""
+def frame_beats(rng, spec, cfg, lines=None):
+    """Beats of one frame, with at most one violation. lines, when given,
+    collects the samples of every line."""
     beats = []
     violation = spec.get("violation")
     at_line = spec.get("at_line", 0)
@@ -70,6 +77,8 @@ def frame_beats(rng, spec, cfg):
         for tx in range(cfg["n_tx"]):
             for rx in range(N_RX):
                 samples = line_data(rng, spec, cfg["n_samp"], line)
+                if lines is not None:
+                    lines.append(samples)
                 count = n_beats
                 if violation == "long" and line == at_line:
                     count = n_beats + 2
@@ -126,9 +135,77 @@ def selftest_records(frame):
     return records
 
 
+def numpy_condition(samples, recip, enable, threshold, taper):
+    """Conditioned line in NumPy, written apart from the model, with no
+    saturation of the mean-free sample."""
+    x = np.array(samples, dtype=np.int64).reshape(-1, 2)
+    mean = (x.sum(axis=0) * recip + (1 << 15)) >> 16
+    u = x - mean
+    if not enable:
+        return u
+    zeroed = (x * x).sum(axis=1) > threshold
+    marks = np.flatnonzero(zeroed)
+    if marks.size == 0:
+        return u
+    distance = np.abs(np.arange(len(x))[:, None] - marks[None, :]).min(axis=1)
+    weight = np.floor(65536.0 * (1.0 - np.cos(np.pi * distance / (taper + 1))) / 2.0 + 0.5).astype(np.int64)
+    tapered = (distance >= 1) & (distance <= taper)
+    y = np.where(tapered[:, None], (u * weight[:, None] + (1 << 15)) >> 16, u)
+    y[zeroed] = 0
+    return y
+
+
+def check_expectations(label, frame, cfg, lines):
+    """Check that a frame's lines test what the case file says they test, and
+    return the number of failed expectations.
+
+    Every expectation asks that some line comes out differently under the
+    16-bit saturation of the earlier specification, and a line that is never
+    saturated must match NumPy. "exact" asks that every line reaches beyond 16
+    bits and is never saturated, "saturated" that the 17-bit saturation acts,
+    and "tapered_wide" that a tapered sample comes out differently under 16-bit
+    saturation.
+    """
+    expect = frame.get("expect", [])
+    settings = (cfg["recip"], cfg["intf_enable"], cfg["threshold"], cfg["taper"])
+    failures = []
+    differ = 0
+    wide = 0
+    saturated = 0
+    tapered_wide = 0
+    for number, samples in enumerate(lines):
+        detail = model.condition_detail(samples, *settings)
+        old = model.condition_detail(samples, *settings, width=16)
+        differ += detail["out"] != old["out"]
+        wide += detail["wide"]
+        saturated += detail["sat_high"] + detail["sat_low"]
+        tapered_wide += sum(1 for n in detail["tapered"] if detail["out"][n] != old["out"][n])
+        if detail["sat_high"] + detail["sat_low"] == 0:
+            reference = numpy_condition(samples, *settings)
+            if [tuple(v) for v in reference.tolist()] != detail["out"]:
+                failures.append(f"line {number} differs from NumPy")
+        if "exact" in expect:
+            if detail["sat_high"] + detail["sat_low"]:
+                failures.append(f"line {number} saturates")
+            if detail["out"] == old["out"]:
+                failures.append(f"line {number} is the same under 16-bit saturation")
+    if not differ:
+        failures.append("no line differs under 16-bit saturation")
+    if "saturated" in expect and not saturated:
+        failures.append("the 17-bit saturation never acts")
+    if "tapered_wide" in expect and not tapered_wide:
+        failures.append("no tapered sample differs under 16-bit saturation")
+    print(f"{label}: {len(lines)} lines, {differ} differ under 16-bit saturation, {wide} values beyond"
+          f" 16 bits, {saturated} saturated at 17 bits, {tapered_wide} tapered samples differ")
+    for text in failures[:5]:
+        print(f"FAIL {label}: {text}")
+    return len(failures)
+
+
 def generate(cases, stim_path, cfg_path):
     records = []
     configs = []
+    failures = 0
     for scenario in cases["scenarios"]:
         rng = np.random.default_rng(scenario["seed"])
         if "taper_sweep" in scenario:
@@ -148,7 +225,10 @@ def generate(cases, stim_path, cfg_path):
                 configs.append(cfg)
                 records += selftest_records(frame)
                 continue
-            beats = frame_beats(rng, frame, cfg)
+            lines = []
+            beats = frame_beats(rng, frame, cfg, lines)
+            if "expect" in frame:
+                failures += check_expectations(f"{scenario['name']}, frame {index}", frame, cfg, lines)
             if configured and frame.get("violation") != "nofs":
                 configs.append(cfg)
             following = frames[index + 1] if index + 1 < len(frames) else {}
@@ -174,6 +254,7 @@ def generate(cases, stim_path, cfg_path):
             handle.write(f"{cfg['n_tx']} {cfg['n_loop']} {cfg['n_samp']} {cfg['recip']} "
                          f"{cfg['intf_enable']} {cfg['threshold']} {cfg['taper']} "
                          f"{cfg['tone_add']} {cfg['generated']} {cfg['gen_fault']}\n")
+    return failures
 
 
 def taper_uses(samples, enable, threshold, taper, applied):
@@ -189,8 +270,9 @@ def taper_uses(samples, enable, threshold, taper, applied):
             applied.add((taper, distance))
 
 
-def run_model(stim_path, cfg_path, applied):
-    """Expected output per reset segment; applied collects the taper weights used."""
+def run_model(stim_path, cfg_path, applied, stats):
+    """Expected output per reset segment; applied collects the taper weights used
+    and stats the lines beyond 16 bits and saturated at 17 bits."""
     configs = []
     with open(cfg_path) as handle:
         for row in handle:
@@ -201,11 +283,21 @@ def run_model(stim_path, cfg_path, applied):
                                 tone_add=tone_add, generated=generated, gen_fault=gen_fault))
     m = model.IngestModel(configs)
     segments = []
-    condition = model.condition_line
 
     def noting(samples, recip, enable, threshold, taper):
         taper_uses(samples, enable, threshold, taper, applied)
-        return condition(samples, recip, enable, threshold, taper)
+        detail = model.condition_detail(samples, recip, enable, threshold, taper)
+        stats["lines"] += 1
+        stats["wide"] += detail["wide"] > 0
+        stats["tapered_wide"] += detail["tapered_wide"]
+        # Count saturated lines with no zeroed sample apart, because only
+        # those show their saturation to the cover points
+        unzeroed = (0, 0) not in detail["out"]
+        for rail in ("high", "low"):
+            stats[rail] += detail[f"sat_{rail}"] > 0
+            stats[f"{rail}_seen"] += unzeroed and any(
+                (v > 65535 if rail == "high" else v < -65536) for pair in detail["exact"] for v in pair)
+        return detail["out"], detail["clip"], detail["zeroed"]
 
     model.condition_line = noting
 
@@ -267,7 +359,8 @@ def parse_dump(path):
 
 def check(stim_path, cfg_path, dump_path, cases_path):
     applied = set()
-    expected = run_model(stim_path, cfg_path, applied)
+    stats = dict(lines=0, wide=0, tapered_wide=0, high=0, low=0, high_seen=0, low_seen=0)
+    expected = run_model(stim_path, cfg_path, applied, stats)
     got, finished, totals = parse_dump(dump_path)
     failures = 0
 
@@ -303,6 +396,10 @@ def check(stim_path, cfg_path, dump_path, cases_path):
               f" ({sum(m[2] for m in markers)} aborted), {counts.get('discards')} discards,"
               f" {counts.get('lines')} lines, {counts.get('zeroed')} zeroed,"
               f" {len(counts.get('clips', []))} clip events")
+    print(f"conditioned lines {stats['lines']}: {stats['wide']} beyond 16 bits,"
+          f" {stats['high']} saturated high and {stats['low']} low at 17 bits"
+          f" ({stats['high_seen']} and {stats['low_seen']} with no zeroed sample),"
+          f" {stats['tapered_wide']} tapered samples beyond 16 bits")
     entries = 15 * 16 // 2
     print(f"taper weights applied to output samples: {len(applied)} of the {entries} table entries")
     with open(cases_path) as handle:
@@ -341,8 +438,11 @@ def main():
     args = parser.parse_args()
     if args.command == "gen":
         with open(args.cases) as handle:
-            generate(json.load(handle), args.stim, args.configs)
+            failures = generate(json.load(handle), args.stim, args.configs)
         print(f"stimulus written to {args.stim}")
+        if failures:
+            print(f"ingest stimulus: {failures} case expectations not met")
+            return 1
         return 0
     return check(args.stim, args.configs, args.dump, args.cases)
 

@@ -410,10 +410,10 @@ module tb_ingest;
         if (item.frame_end) begin
           $fdisplay(out_fd, "M %0d %0d", item.slot, item.aborted);
         end else begin
-          logic signed [15:0] value_i;
-          logic signed [15:0] value_q;
-          value_i = item.sample[15:0];
-          value_q = item.sample[31:16];
+          logic signed [COND_W-1:0] value_i;
+          logic signed [COND_W-1:0] value_q;
+          value_i = item.sample.i;
+          value_q = item.sample.q;
           $fdisplay(out_fd, "S %0d %0d %0d %0d %0d %0d %0d %0d", item.index, item.rx, item.tx,
                     item.loop, item.slot, item.line_last, value_i, value_q);
         end
