@@ -6,6 +6,8 @@ specification states it, so it shares no structure with the pipeline.
 
 import numpy as np
 
+IN_W = 17
+WINDOW_W = 21
 DATA_W = 24
 FRAC_BITS = 4
 TW_FRAC = 14
@@ -45,26 +47,32 @@ def bitrev8(k):
 BITREV = np.array([bitrev8(k) for k in range(N)])
 
 
-def range_fft_line(samples, window, shift, n_range):
-    """Transform one line.
+def range_fft_detail(samples, window, shift, n_range):
+    """Transform one line and say where values were clamped.
 
-    samples: complex integer samples y[n], n < N_s (numpy int arrays re, im)
+    samples: complex integer samples y[n], n < N_s, 17 bits (numpy int arrays re, im)
     window:  256 unsigned window words
     shift:   RANGE_SHIFT value
     n_range: bins kept
-    Returns (re, im) of the kept bins as int64 arrays and the saturation flag.
+    Returns a dict with the kept bins re and im (int64 arrays), internal (a
+    butterfly or twiddle multiply clamped a value) and output (the conversion
+    of a kept bin clamped a value).
     """
     y_re = np.zeros(N, dtype=np.int64)
     y_im = np.zeros(N, dtype=np.int64)
     y_re[: len(samples[0])] = samples[0]
     y_im[: len(samples[1])] = samples[1]
     w = np.asarray(window, dtype=np.int64)
+    for values in (y_re, y_im):
+        if np.any(values != saturate(values, IN_W)[0]):
+            raise ValueError(f"input sample beyond {IN_W} bits")
 
     # Window with four fraction bits
     re = (y_re * w + (1 << 11)) >> 12
     im = (y_im * w + (1 << 11)) >> 12
+    if saturate(re, WINDOW_W)[1] or saturate(im, WINDOW_W)[1]:
+        raise ValueError(f"windowed sample beyond {WINDOW_W} bits")
     sat = False
-
     for pair in range(4):
         size = N >> (2 * pair)
         blocks_re = re.reshape(-1, size)
@@ -127,8 +135,13 @@ def range_fft_line(samples, window, shift, n_range):
     nat_im = im[BITREV][:n_range]
     x_re, f0 = saturate((nat_re + 8) >> FRAC_BITS, 16)
     x_im, f1 = saturate((nat_im + 8) >> FRAC_BITS, 16)
-    sat |= f0 | f1
-    return x_re, x_im, sat
+    return dict(re=x_re, im=x_im, internal=sat, output=f0 | f1)
+
+
+def range_fft_line(samples, window, shift, n_range):
+    """Transform one line; return (re, im) of the kept bins and the saturation flag."""
+    detail = range_fft_detail(samples, window, shift, n_range)
+    return detail["re"], detail["im"], detail["internal"] or detail["output"]
 
 
 def reference_line(samples, window, shift, n_range):

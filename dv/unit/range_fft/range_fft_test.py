@@ -48,9 +48,40 @@ def hann_window():
     return np.clip(np.round(65536 * 0.5 * (1 - np.cos(2 * np.pi * n / 256))), 0, 65535).astype(int)
 
 
+def beyond16(re, im):
+    """Whether a line has a component outside the 16-bit range."""
+    return bool(any(np.any((v < -32768) | (v > 32767)) for v in (np.asarray(re), np.asarray(im))))
+
+
+def wide_samples(rng, kind, n_samp, level):
+    """Make one line of 17-bit I and Q samples, as ingest can send them."""
+    n = np.arange(n_samp)
+    if kind == "uniform17":
+        return rng.integers(-65536, 65536, n_samp), rng.integers(-65536, 65536, n_samp)
+    if kind == "full17":
+        return rng.choice([-65536, 65535], n_samp), rng.choice([-65536, 65535], n_samp)
+    if kind == "tone17":
+        freq = rng.uniform(0, 256)
+        phase = rng.uniform(0, 2 * np.pi)
+        x = level * np.exp(1j * (2 * np.pi * freq * n / 256 + phase))
+    else:
+        x = rng.normal(0, level, n_samp) + 1j * rng.normal(0, level, n_samp)
+    re = np.clip(np.round(x.real), -65536, 65535).astype(int)
+    im = np.clip(np.round(x.imag), -65536, 65535).astype(int)
+    if kind == "extremes":
+        # Both rails in both components, at a few places
+        for values in (re, im):
+            places = rng.choice(n_samp, min(n_samp, 8), replace=False)
+            values[places[0::2]] = -65536
+            values[places[1::2]] = 65535
+    return re, im
+
+
 def line_samples(rng, kind, n_samp, level):
     """Make one line of integer I and Q samples."""
     n = np.arange(n_samp)
+    if kind in ("uniform17", "full17", "tone17", "extremes"):
+        return wide_samples(rng, kind, n_samp, level)
     if kind == "tone":
         freq = rng.uniform(0, 256)
         phase = rng.uniform(0, 2 * np.pi)
@@ -108,9 +139,37 @@ def sweep_frames(sweep):
     return frames
 
 
+def check_expectations(label, frame, window, lines):
+    """Check that a frame's lines saturate as the case file says, and return
+    the number of failed expectations. "none" asks that no value is clamped,
+    "internal none" that only the conversion of kept bins clamps, and "some"
+    that at least one line saturates."""
+    expect = frame["expect"]
+    internal = 0
+    output = 0
+    for re, im in lines:
+        detail = model.range_fft_detail((re, im), window, frame["shift"], frame["n_range"])
+        internal += detail["internal"]
+        output += detail["output"]
+    wide = sum(int(beyond16(re, im)) for re, im in lines)
+    print(f"{label}: RANGE_SHIFT 0x{frame['shift']:02X}, {len(lines)} lines, {wide} beyond 16 bits,"
+          f" {internal} saturated inside the transform, {output} at the conversion")
+    failed = {"none": internal + output > 0, "internal none": internal > 0,
+              "some": internal + output == 0}.get(expect)
+    if failed is None:
+        print(f"FAIL {label}: unknown expectation {expect!r}")
+        return 1
+    if failed:
+        print(f"FAIL {label}: expected {expect} saturation")
+        return 1
+    return 0
+
+
 def generate(cases, path):
-    """Write the stimulus for every scenario of the case file."""
+    """Write the stimulus for every scenario of the case file, and return the
+    number of failed case expectations."""
     stim = Stimulus()
+    failures = 0
     slot = 0
     windows = {0: hann_window(), 1: None}
     for scenario in cases["scenarios"]:
@@ -136,7 +195,7 @@ def generate(cases, path):
         frames = scenario.get("frames", [])
         if "sweep" in scenario:
             frames = frames + sweep_frames(scenario["sweep"])
-        for frame in frames:
+        for number, frame in enumerate(frames):
             n_samp = frame["n_samp"]
             n_range = frame["n_range"]
             shift = frame["shift"]
@@ -146,6 +205,7 @@ def generate(cases, path):
             lines = frame["n_tx"] * frame["n_loop"] * N_RX
             sent = frame.get("lines", lines)
             reset_at = frame.get("reset_at")
+            made = []
             for line in range(sent):
                 if reset_at is not None and line == reset_at:
                     stim.add("R 5")
@@ -158,14 +218,19 @@ def generate(cases, path):
                 levels = frame.get("levels", [3000])
                 level = levels[line % len(levels)]
                 re, im = line_samples(rng, kind, n_samp, level)
+                made.append((re, im))
                 stim.add(f"L {rx} {tx} {loop} {slot} {n_samp}")
                 for i, q in zip(re, im):
                     stim.add(f"{i} {q}")
             if reset_at is None:
                 stim.add(f"E {slot} {1 if sent < lines else 0}")
+            if "expect" in frame:
+                window = windows[frame.get("window_set", window_set)]
+                failures += check_expectations(f"{scenario['name']}, frame {number}", frame, window, made)
             slot ^= 1
     with open(path, "w") as handle:
         handle.write("\n".join(stim.lines) + "\n")
+    return failures
 
 
 def parse_stimulus(path):
@@ -274,6 +339,8 @@ class Checker:
         self.sat_lines = 0
         self.lines = 0
         self.by_shift = {}
+        self.wide_lines = 0
+        self.safe = {}
 
     def fail(self, text):
         self.failures += 1
@@ -288,10 +355,13 @@ class Checker:
         for frame in frames:
             results = []
             for line in frame["lines"]:
-                x_re, x_im, sat = model.range_fft_line((line["re"], line["im"]), frame["window"],
-                                                       frame["shift"], frame["n_range"])
+                detail = model.range_fft_detail((line["re"], line["im"]), frame["window"],
+                                                frame["shift"], frame["n_range"])
+                x_re, x_im = detail["re"], detail["im"]
+                sat = detail["internal"] or detail["output"]
                 results.append((line, x_re, x_im))
                 self.lines += 1
+                self.note_wide(frame, line, detail)
                 if sat:
                     overflow.append(frame["slot"])
                     self.sat_lines += 1
@@ -314,6 +384,20 @@ class Checker:
             if frame["aborted"] is not None:
                 done.append((frame["slot"], frame["aborted"]))
         return units, overflow, done
+
+    def note_wide(self, frame, line, detail):
+        """Count lines with 17-bit inputs, and check that no value inside the
+        transform is clamped at RANGE_SHIFT 0xFE or 0xFC, for any input."""
+        wide = beyond16(line["re"], line["im"])
+        self.wide_lines += wide
+        if frame["shift"] in (0xFE, 0xFC):
+            entry = self.safe.setdefault(frame["shift"], [0, 0, 0, 0])
+            entry[0] += 1
+            entry[1] += wide
+            entry[2] += detail["internal"]
+            entry[3] += detail["output"]
+            if detail["internal"]:
+                self.fail(f"model clamps inside the transform at RANGE_SHIFT 0x{frame['shift']:02X}")
 
     def encode_chirp(self, frame, chirp):
         """Encode every kept bin of a chirp with the reference model."""
@@ -450,7 +534,10 @@ def check(stim_path, dump_path, model_path):
               f" exponents {exponents}, model decode against the 16-bit bins {bfp_sqnr:.2f} dB")
     sqnr = 10 * np.log10(checker.signal_energy / max(checker.error_energy, 1e-30))
     rms = np.sqrt(checker.error_energy / max(checker.bins, 1))
-    print(f"lines {checker.lines}, saturated {checker.sat_lines}")
+    print(f"lines {checker.lines}, saturated {checker.sat_lines}, with inputs beyond 16 bits {checker.wide_lines}")
+    for shift, (count, wide, internal, output) in sorted(checker.safe.items()):
+        print(f"  RANGE_SHIFT 0x{shift:02X}: {count} lines ({wide} beyond 16 bits), clamped inside the"
+              f" transform {internal}, at the conversion {output}")
     print(f"error against double precision: max {checker.max_error:.3f} LSB,"
           f" rms {rms:.3f} LSB, worst fraction of bound {checker.max_ratio:.3f}, overall SQNR {sqnr:.2f} dB")
     for shift, (signal, noise, count, worst) in sorted(checker.by_shift.items()):
@@ -480,8 +567,11 @@ def main():
     args = parser.parse_args()
     if args.command == "gen":
         with open(args.cases) as handle:
-            generate(json.load(handle), args.stim)
+            failures = generate(json.load(handle), args.stim)
         print(f"stimulus written to {args.stim}")
+        if failures:
+            print(f"range_fft stimulus: {failures} case expectations not met")
+            return 1
         return 0
     return check(args.stim, args.dump, args.model)
 

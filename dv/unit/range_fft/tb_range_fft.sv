@@ -265,8 +265,8 @@ module tb_range_fft;
         for (int unsigned n = 0; n < e; n++) begin
           code = $fscanf(fd, "%d %d", si, sq);
           item = '0;
-          item.sample.i = 16'(si);
-          item.sample.q = 16'(sq);
+          item.sample.i = COND_W'(si);
+          item.sample.q = COND_W'(sq);
           item.index = 8'(n);
           item.rx = 4'(a);
           item.tx = 4'(b);
@@ -282,7 +282,7 @@ module tb_range_fft;
         item.slot = a[0];
         item.aborted = b[0];
         // Unused fields of a marker carry noise
-        item.sample = 32'($urandom);
+        item.sample = $bits(mrs_cond_t)'({$urandom, $urandom});
         item.rx = 4'($urandom);
         send(item);
         ends_sent[a[0]]++;
