@@ -106,27 +106,14 @@ bind mrs_ingest_rx mrs_ingest_cover u_cover (
 );
 
 bind mrs_ingest_cond mrs_ingest_cond_cover #(
-  .SUM_W  (SUM_W),
-  .RECIP_W(RECIP_W),
-  .COND_W (COND_W),
-  .IDX_W  (SAMP_IDX_W),
-  .RX_W   (RX_W),
-  .TX_W   (TX_W),
-  .LOOP_W (LOOP_W)
+  .DIFF_W(DIFF_W),
+  .COND_W(COND_W)
 ) u_cond_cover (
-  .clk       (clk),
-  .rst_n     (rst_n),
-  .job_take  (job_valid && job_ready && (job.kind == JOB_LINE)),
-  .job_sum_i (job.sum_i),
-  .job_sum_q (job.sum_q),
-  .job_recip (job.recip),
-  .job_n_samp(job.n_samp),
-  .job_rx    (job.rx),
-  .job_tx    (job.tx),
-  .job_loop  (job.loop),
-  .out_take  (smp.valid && smp.ready),
-  .out_data  (smp.data),
-  .link_bits ($bits(smp.data))
+  .clk   (clk),
+  .rst_n (rst_n),
+  .valid (s2_valid && !s2_item.marker),
+  .diff_i(s2_diff_i),
+  .diff_q(s2_diff_q)
 );
 
 bind mrs_cfar mrs_cfar_cover #(
