@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Range-Doppler chain SQNR in the BFP cube format"""
+"""Range-Doppler chain SQNR in the BFP cube format, from ingest's input"""
 
 import argparse
 import ctypes
@@ -29,6 +29,8 @@ RECEIVER_SLOPE = 0.37
 def load(path):
     lib = ctypes.CDLL(path)
     pointer = ctypes.c_void_p
+    lib.mrs_ingest_line.argtypes = [pointer] * 4
+    lib.mrs_ingest_line.restype = None
     lib.mrs_range_fft.argtypes = [pointer] * 4
     lib.mrs_range_fft.restype = ctypes.c_uint32
     lib.mrs_doppler_fft.argtypes = [pointer, pointer, ctypes.c_uint32, pointer, pointer]
@@ -80,8 +82,10 @@ def tone(amplitude, range_bin, doppler_bin, phase):
 
 
 def config(range_shift, doppler_shift):
-    cfg = np.zeros(25, np.uint32)
-    cfg[0:7] = (N_TX, N_LOOP, N_BINS, N_BINS, 0, range_shift, doppler_shift)
+    """Configuration image with ingest at its reset settings: DC removal on, interference
+    mitigation off"""
+    cfg = np.zeros(32, np.uint32)
+    cfg[0:7] = (N_TX, N_LOOP, N_BINS, N_BINS, chain.RECIP_NS, range_shift, doppler_shift)
     return cfg
 
 
@@ -115,10 +119,15 @@ def measure(lib, cfg, windows, steps, amplitude, range_bin, doppler_bin, phase, 
     re, im = tone(amplitude, range_bin, doppler_bin, phase)
     lines = np.ascontiguousarray(join(re, im))
 
-    # Range FFT of every line, (slot, loop, receiver, bin)
+    # Ingest and range FFT of every line, (slot, loop, receiver, bin); a conditioned line
+    # is I and Q of each sample in int32
     cube = np.zeros_like(lines)
+    conditioned = np.zeros(2 * N_BINS, np.int32)
+    info = np.zeros(2, np.uint32)
     for n in range(N_TX * N_LOOP * N_RX):
-        lib.mrs_range_fft(address(cfg), address(windows[0]), address(lines) + 1024 * n,
+        lib.mrs_ingest_line(address(cfg), address(lines) + 1024 * n, address(conditioned),
+                            address(info))
+        lib.mrs_range_fft(address(cfg), address(windows[0]), address(conditioned),
                           address(cube) + 1024 * n)
 
     # Both formats through the Doppler stage, (slot, receiver, range, Doppler)
@@ -127,7 +136,7 @@ def measure(lib, cfg, windows, steps, amplitude, range_bin, doppler_bin, phase, 
     before = doppler(lib, cfg, windows[1], steps, cube_bfp)
     after = bfp_round_trip(lib, np.transpose(before, (0, 2, 3, 1))).transpose(0, 3, 1, 2)
 
-    # Double precision of each receiver from the same 16-bit input
+    # Double precision of each receiver from the same 16-bit input, line mean removed
     exact = np.zeros((N_TX, N_RX, N_BINS, 128), complex)
     for x in range(N_RX):
         exact[:, x] = chain.reference(re[:, :, x], im[:, :, x], *shifts)
@@ -157,9 +166,9 @@ def main():
     shifts = (args.range_shift, args.doppler_shift)
     amplitudes = (0, -30) if args.quick else AMPLITUDES_DB
 
-    print(f"sqnr-bfp: RANGE_SHIFT 0x{args.range_shift:02X}, DOPPLER_SHIFT "
-          f"0x{args.doppler_shift:02X}, Hann windows, 192 channels, receiver phase slope "
-          f"{RECEIVER_SLOPE} pi", flush=True)
+    print(f"sqnr-bfp: ingest at RECIP_NS {chain.RECIP_NS} with interference mitigation off, "
+          f"RANGE_SHIFT 0x{args.range_shift:02X}, DOPPLER_SHIFT 0x{args.doppler_shift:02X}, "
+          f"Hann windows, 192 channels, receiver phase slope {RECEIVER_SLOPE} pi", flush=True)
     print("sqnr-bfp: figures of each tone in dB, worst channel unless marked: 16-bit chain, "
           "BFP chain, BFP chain on channel 176, BFP chain over all channels together, "
           "range-cube encode, Doppler-cube encode", flush=True)

@@ -49,10 +49,11 @@ top-model-full: $(TOP_BUILD)/libmrs_model.so
 	@echo "== top-model-full: reference model accuracy"
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/check_model.py $< --trials 500
 
-# Accuracy of the BFP cube format from the model, outside CI: chain SQNR over a
-# sweep of tones, and the DML figures with snapshots through the Doppler-cube blocks
+# Accuracy of the BFP cube format from the model, outside CI: chain SQNR from
+# ingest's input over a sweep of tones, and the DML figures with snapshots through
+# the Doppler-cube blocks
 sqnr-bfp: $(TOP_BUILD)/libmrs_model.so
-	@echo "== sqnr-bfp: range-Doppler chain SQNR in the BFP format"
+	@echo "== sqnr-bfp: range-Doppler chain SQNR from ingest's input in the BFP format"
 	OPENBLAS_NUM_THREADS=1 $(PYTHON) dv/model/sqnr_bfp.py $<
 
 dml-single-bfp: $(TOP_BUILD)/libmrs_model.so
