@@ -105,6 +105,20 @@ target.
      - datapath, Ingest
      - ``test-ingest``, ``top-frames``, ``top-geometry``
      -
+   * - Mean-free samples beyond 16 bits kept exact, the 17-bit saturation of a
+       reciprocal too large for the line, the taper on 17-bit samples
+     - datapath, Ingest
+     - ``test-ingest``, ``test-chain``, ``top-model``, ``top-bfp_geometry``,
+       ``top-ddm_geometry``
+     - ``mrs_ingest_cond_cover.cond_beyond_16_bits``,
+       ``mrs_ingest_cond_cover.cond_saturated_high``,
+       ``mrs_ingest_cond_cover.cond_saturated_low``
+   * - Range-cube SQNR of full-scale off-bin tones through ingest at its reset
+       settings, at least 70 dB
+     - requirements, Targets
+     - ``test-chain``, ``top-model``, ``sqnr`` (not CI, through the Doppler
+       stage)
+     -
    * - Pending set, commit, armed set, writes refused while armed, commit of bad
        geometry
      - interface, Configuration
@@ -167,7 +181,8 @@ target.
      - interface, Errors
      - ``top-errors``, ``test-doppler``
      -
-   * - Range FFT window, shift schedule, rounding and saturation
+   * - Range FFT window, shift schedule, rounding and saturation, 17-bit
+       inputs at both rails with no internal saturation at 0xFE and 0xFC
      - datapath, Range FFT
      - ``test-range_fft``, ``top-frames``, ``sqnr`` (not CI)
      -
