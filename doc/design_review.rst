@@ -75,7 +75,7 @@ is a make target.
      - SQNR as peak bin over mean error per bin proved nothing, and the stated target needed guard bits and a 21-bit phase step.
      - medium
      - SQNR is total energy over a channel's whole map, the FFTs carry four guard bits and the phase steps 24 fraction bits.
-     - ``sqnr`` (74.46 dB on slot 11 near Doppler 63)
+     - ``sqnr`` (74.15 dB on slot 11 near Doppler 63, from the samples at ingest's input with DC removal on), ``test-chain`` (range cube of four full-scale off-bin tones through ingest, 70 dB or more each)
    * - R13
      - A strong single target midway between two steering vectors leaves a 5% residual on the grid, more than an in-phase pair, so it was reported as two targets.
      - high
