@@ -52,18 +52,19 @@ changed by these results. None of these issues corrupts data or hangs the block.
        cube format, one in DDM and one with elevation DML (``make gate-test``,
        two frames each, side by side). Longer cases were not run on the
        netlist, and the elevation case has one pair in each frame.
-   * - Whole-block synthesis at the default effort
-     - ``make synth`` on d368ec1 (release 1.5 RTL but for the ID value) misses
-       600 MHz by 6.2 ps by the layout estimate and 6 ps by the summary, on the
-       port-to-port reset gate from ``axi_rst_n`` to ``m_axi_wvalid`` and
-       ``m_axi_awvalid`` (see the next rows). Every register path meets, the
-       latest by 1.7 ps (a DML2 lane multiplier). At medium effort the same RTL
-       meets by 0.6 ps by the estimate and 5 ps by the summary
-       (``make synth SYNTH_EFFORT=medium``), with the reset gate at +49 ps. The
-       high-effort run made no second build at medium effort (its note says
-       that it leaves further builds out for a block with repeated modules),
-       so it kept the worse netlist. Only one run of each effort was made for
-       this release.
+   * - Whole-block synthesis
+     - ``make synth`` on 732a30c (the 17-bit sample link) meets 600 MHz at high
+       effort, the default, by only 0.02 ps by the layout estimate and 3 ps by
+       the summary, on a complex multiplier. At medium effort
+       (``make synth SYNTH_EFFORT=medium``) it misses by 15.0 ps on four paths
+       from ``load_exp[0]`` of the Doppler BFP encoder into its scaling
+       (``prep_scaled``), a register that drives the shifters of all 64
+       components. That RTL is unchanged since release 1.4, and the same
+       encoder met at medium effort on d368ec1 (+0.6 ps). One run of each
+       effort was made, and the encoder was not changed. The high-effort run
+       made no second build at medium effort (its note says that it leaves
+       further builds out for a block with repeated modules). ``make synth``
+       prints a missed clock but exits 0.
    * - Published synthesis figure of release 1.1
      - Release 1.1 gave the whole block as met by +0.02 ps. That figure was
        the layout estimate alone, and the summary of synthesis for the same
@@ -75,7 +76,8 @@ changed by these results. None of these issues corrupts data or hangs the block.
        is a port-to-port path with 296 ps under the SDC's port budgets. Its
        slack moves between +65 and -86 ps from one synthesis run to the next
        without any change of the guard, because the RTL is already one gate. At
-       release 1.5 it is -6.2 ps at high effort and +49 ps at medium effort.
+       release 1.5 it was -6.2 ps at high effort and +49 ps at medium effort,
+       and on 732a30c it is +9.8 ps and +58.5 ps.
    * - Adds wider than 32 bits
      - The NCI accumulator of the Doppler unit has adds of 33 to 39 bits in
        one stage, and the final carry chains of three multipliers in the DDM
@@ -235,17 +237,17 @@ changed by these results. None of these issues corrupts data or hangs the block.
        ``latency-bfp``, ``latency-cap-bfp``, ``latency-ddm``,
        ``latency-ddm-bfp``, ``latency-cap-ddm``, ``latency-dmle``,
        ``latency-dmle-bfp``, ``latency-dmle-ddm``, ``latency-cap-dmle``),
-       ``latency-cap-vel``, ``latency-vel-bfp``, the RTL figures ``sqnr``,
+       ``latency-cap-vel``, ``latency-vel-bfp``, the RTL figures
        ``dml-psnr``, ``dml-single``, ``dml-pair``, ``dml-sweep``,
        ``doppler-rate`` and ``doppler-rate-bfp``, the cycles per detection of
-       ``test-snap`` and ``test-dmle``, and the model figures (``sqnr-bfp``,
-       ``dml-*-bfp``, ``dml-*-ddm``, ``ddm-rotation``, ``dmle-*`` and
-       ``vel-*``) were not run again. The layouts, the whole-block and unit
-       synthesis runs and CI filled the machine for the release, and each
-       latency run takes half an hour or more. Their rows keep the figures of
-       earlier releases. Frames with the tone off give the records of release
-       1.4 bit for bit in every older top-level test, and the model's
-       arithmetic outside the self-test did not change.
+       ``test-snap`` and ``test-dmle``, and the model figures
+       (``dml-*-bfp``, ``dml-*-ddm``, ``ddm-rotation``, ``dmle-*`` and
+       ``vel-*``) were not run again, for release 1.5 or on the 17-bit sample
+       link. The layouts, the whole-block and unit synthesis runs and CI
+       filled the machine, and each latency run takes half an hour or more.
+       Their rows keep the figures of earlier releases. Every older top-level
+       test passes against the model, whose arithmetic outside the self-test
+       changed only in the 17-bit mean-free samples of DC removal.
    * - Self-test figures not measured
      - ``make fault-detect`` ran 2 of its 53 rows (m14 in the CFAR selection
        pass and m19 in the Doppler saturation flag), and the block's own
@@ -256,11 +258,13 @@ changed by these results. None of these issues corrupts data or hangs the block.
        raise the share. ``make latency-tone`` and ``make latency-add`` were
        started on the release RTL and stopped at about a million cycles for
        machine time, so neither figure exists yet.
-   * - Gate-level runs of release 1.5
-     - ``make gate-xstart`` passed on the netlist of d368ec1. ``make gate-test``
-       was not run on that netlist, and its generated-frame case
-       (``GATE_TEST=tone_commit GATE_SCENES=tone_commit GATE_ARGS=``), about
-       25 minutes of one core on the RTL's 316,134 cycles, was not run at all.
+   * - Gate-level runs
+     - On the netlist of 732a30c ``make gate-xstart`` and the 16-bit case of
+       ``make gate-test`` (``GATE_SCENES=gate``) passed. Its BFP, DDM,
+       elevation and velocity cases were not run on that netlist, and the
+       generated-frame case (``GATE_TEST=tone_commit GATE_SCENES=tone_commit
+       GATE_ARGS=``), about 25 minutes of one core on the RTL's 316,134 cycles,
+       was not run on any netlist.
    * - Snapshot unit synthesis
      - ``make synth-unit UNIT=snap`` misses 600 MHz by 1.8 ps on d368ec1, on
        the high partial product of a DDM lane's k1 multiply (``sum_ab_q`` to
@@ -286,6 +290,23 @@ changed by these results. None of these issues corrupts data or hangs the block.
        before them. An earlier run on d368ec1 took 4,891 s at a load of 20 to
        35 and failed on the two add-mode cover points of the BFP format and
        DDM, which ``top-tone_notmade`` now hits.
+   * - Final layout check under a stricter reading
+     - The final check of each layout counts no violation as the router reads
+       the rules. Under a stricter pairing of line ends and cuts, which
+       ``syn/layout/signoff.tcl`` does not ask for, the same check notes 3,950
+       line ends and 2,199 cuts in range_fft and 961 and 212 in ingest on
+       732a30c. The other units were not looked at, and whether these are
+       faults for the PDK was not settled.
+   * - Chain cases with little signal
+     - In the ``tones`` and ``bfp_tones`` cases of ``test-chain`` the Hann
+       Doppler window over four loops with ``DOPPLER_SHIFT`` 0x3F rounds the
+       expected Doppler cube and map to zero (to one LSB at most in BFP), so
+       those two cases check the Doppler stage very little. The other chain
+       cases use random windows.
+   * - Range FFT input width in the model
+     - The model's range FFT takes its 17-bit input values as they come and
+       does not check that they fit 17 bits, so a caller that passes wider
+       values gets no warning.
    * - Tone unit testbench after a reset
      - Two cases of ``test-tone`` request tone samples in the first cycle after
        a reset with the weights written before it. The specification leaves

@@ -45,7 +45,8 @@ target on ASAP7.
 ## Features
 
 - AXI4-Stream input of two samples per beat with line-order and length checks,
-  frame aborts, per-line DC removal, clip flags and interference zeroing with a
+  frame aborts, per-line DC removal into 17-bit samples (so that the mean of a
+  full-scale line never clips it), clip flags and interference zeroing with a
   raised-cosine taper.
 - 256-point radix-2^2 range FFT at one sample per cycle and two 128-point
   Doppler pipelines at two samples per cycle each, with programmable windows,
@@ -68,8 +69,7 @@ target on ASAP7.
   mantissas, which halves the footprint and the memory traffic of both cubes.
   Only the blocks that a frame wrote are read, a block with a bad exponent is
   handled as a read error and counted, and frames of both formats can be in
-  flight together. The 16-bit format stays the default and is bit-exact with
-  release 1.0.
+  flight together. The 16-bit format stays the default.
 - Doppler-division MIMO (DDM), chosen per frame by `MIMO_MODE`: every
   transmitter is on in every chirp with its own phase code, and the frame is
   stored and detected as a TDM frame of M sub-bands. Snapshot fetch
@@ -79,7 +79,7 @@ target on ASAP7.
   residual test take into account, and the record carries the full Doppler
   index in 128 M bins, the rotation, the exponent and a weak-rotation flag.
   Frames of both modes and both cube formats can be in flight together, and TDM
-  frames are bit-exact with release 1.1.
+  frames are unchanged by the DDM mode.
 - Elevation DML, chosen per frame by `DMLE_CTRL`: every detection gets a
   deterministic maximum-likelihood elevation of one or two targets from the 3 to
   8 populated elements of a vertical column of virtual channels, which
@@ -90,7 +90,7 @@ target on ASAP7.
   decides between one and two targets, at one detection per 256 cycles. Records
   carry the count, the vector indices, the refinement and an edge flag, and the
   summary counts the two-target decisions. Frames with the feature off, in
-  either MIMO mode and cube format, are bit-exact with release 1.2.
+  either MIMO mode and cube format, are unchanged by it.
 - Velocity disambiguation across interleaved frames, chosen per frame by
   `VEL_CTRL`: software alternates the chirp-loop period between frames, and
   every detection of a TDM frame is tested for its wrap count k (up to ±15)
@@ -104,7 +104,7 @@ target on ASAP7.
   the summary counts the resolved records. The ratio of the loop periods and
   the range migration are programmed for even and odd stream frame counts, so
   one configuration serves the whole sequence. Frames with the feature off, in
-  either MIMO mode and cube format, are bit-exact with release 1.3.
+  either MIMO mode and cube format, are unchanged by it.
 - Injected-tone self-test: a new tone generator makes the samples of a point
   target or a pair (weights per virtual channel, exact phase, a quarter-wave
   sine with first-order correction, optional noise from a seeded generator),
@@ -117,7 +117,7 @@ target on ASAP7.
   cell, reports the outcomes in the summary and `STT_STATUS`, and raises an
   interrupt on a failure. Records of generated frames carry a flag, and
   velocity disambiguation counts stream frames only. Frames with the tone off,
-  in sequences without generated frames, are bit-exact with release 1.4.
+  in sequences without generated frames, are unchanged by it.
 
 The specification is in `doc/interface.rst` (ports, registers, memory and ring
 layouts) and `doc/datapath.rst` (the arithmetic of every unit). The register
@@ -173,12 +173,14 @@ channels between its register files and the writer for the pin positions of
 its ports, and the other units at 30%. The whole block is synthesized and timed
 by `make synth`. See `syn/layout/README.rst`.
 
-Every unit, the new tone generator included, was laid out again for release
-1.5 by `make pnr UNIT=<unit>` and compared with its RTL by
-`make equiv UNIT=<unit>`. Every net is routed in every unit. Slack is in ps, at
-the slow (WC) and fast (BC) corners of ASAP7. The commit column names the commit
-that was laid out. The RTL of each unit at its commit is that of the release,
-except the ID value in ctrl, which changed at 06d7ebe.
+Every unit was laid out by `make pnr UNIT=<unit>` and compared with its RTL by
+`make equiv UNIT=<unit>`, for release 1.5 and, for ingest and the range FFT,
+again on the 17-bit sample link between them (732a30c). Every net is routed in
+every unit. Slack is in ps, at the slow (WC) and fast (BC) corners of ASAP7.
+The commit column names the commit that was laid out. The RTL of each unit at
+its commit is that of main, except the ID value in ctrl, which changed at
+06d7ebe, because the package change of 732a30c touches only the sample link
+between ingest and the range FFT.
 
 | Unit | Layout cells | RAM macros | Router DRC | Setup WC | Hold WC | Setup BC | Hold BC | Equivalence | Commit |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -187,12 +189,12 @@ except the ID value in ctrl, which changed at 06d7ebe.
 | doppler | 201,049 | 98 | 0 | 104.3 | 16.6 | 583.0 | 10.1 | equivalent | f88a4c9 |
 | dmle | 175,472 | 8 | 0 | 148.0 | 32.9 | 557.0 | 9.7 | equivalent | f88a4c9 |
 | snap | 119,600 | 17 | 0 | 134.5 | 35.0 | 216.8 | 11.2 | equivalent | 06d7ebe |
-| range_fft | 88,426 | 77 | 0 | 200.1 | 42.4 | 597.5 | 15.0 | equivalent | f88a4c9 |
+| range_fft | 88,265 | 77 | 0 | 175.3 | 42.0 | 638.5 | 13.6 | equivalent | 732a30c |
 | cfar | 51,889 | 152 | 0 | 117.0 | 36.0 | 477.8 | 13.8 | equivalent | d368ec1 |
 | mem | 38,434 | 0 | 0 | 178.8 | 38.2 | 233.6 | 23.2 | equivalent | d368ec1 |
 | bf | 33,495 | 1 | 0 | 161.6 | 38.3 | 687.3 | 12.1 | equivalent | f88a4c9 |
 | vel | 23,682 | 32 | 0 | 197.7 | 42.5 | 244.8 | 15.0 | equivalent | d368ec1 |
-| ingest | 21,816 | 2 | 0 | 107.8 | 39.3 | 200.4 | 11.8 | equivalent | d368ec1 |
+| ingest | 21,941 | 2 | 0 | 105.0 | 41.2 | 198.8 | 12.8 | equivalent | 732a30c |
 | tone | 15,786 | 2 | 0 | 187.9 | 20.5 | 620.5 | 14.1 | equivalent | d368ec1 |
 | ctrl | 14,925 | 0 | 0 | 168.4 | 47.2 | 231.5 | 28.0 | equivalent | d368ec1 |
 | pcw | 7,555 | 0 | 0 | 96.2 | 48.5 | 194.0 | 25.0 | equivalent | 69909e1 |
@@ -206,8 +208,9 @@ arithmetic the top-level tests check bit for bit against the RTL.
 
 | Figure | Format | Target | Measured | Make target |
 | --- | --- | --- | --- | --- |
-| Range-Doppler chain SQNR, off-bin full-scale tone, slot 11 near Doppler 63 | 16-bit | at least 70 dB | 74.46 dB | `sqnr` |
-| Range-Doppler chain SQNR, worst channel over 60 tones (0 to -30 dB, five range and Doppler bin offsets, two phases) | BFP | at least 38 dB | 37.18 dB (release 1.1), missed (see known issues); 39.13 dB over all channels together; range-cube encode alone 42.00 dB, Doppler-cube encode alone 38.99 dB | `sqnr-bfp` |
+| Range-Doppler chain SQNR, off-bin full-scale tone (range bin 40.37), slot 11 near Doppler 63, from the samples at ingest's input through ingest at its reset settings (DC removal on), the range FFT and the Doppler stage, against double precision with the exact line mean removed | 16-bit | at least 70 dB | 74.15 dB (73.71 to 74.33 dB over the 12 slots) | `sqnr` |
+| Range-cube SQNR of four full-scale off-bin tones (range bins 40.37, 63.48, 58.60 and 87.61) through ingest at its reset settings, in CI | 16-bit | at least 70 dB | 80.47 to 80.85 dB, worst line 79.76 dB | `test-chain` |
+| Range-Doppler chain SQNR, worst channel over 60 tones (0 to -30 dB, five range and Doppler bin offsets, two phases), from the samples at ingest's input (model) | BFP | at least 38 dB | 37.18 dB, missed (see known issues); 39.13 dB over all channels together; range-cube encode alone 42.00 dB, Doppler-cube encode alone 38.99 dB; the 16-bit chain of the same run 74.15 dB on the tone of `sqnr`, equal to the RTL | `sqnr-bfp` |
 | DML scalar-product PSNR over all 256 vectors | both | at least 90 dB | 99.13 dB | `dml-psnr` |
 | DML scalar-product PSNR of demultiplexed rows (model), against the full scale of 2^19 | DDM, both | at least 90 dB | 119.17 dB at M = 12, 119.70 dB at M = 3 (101.6 and 105.2 dB against the rows' own peak) | `dml-psnr-ddm` |
 | Single-target argmax equal to the double-precision model at 10 dB | 16-bit | at least 99%, rest within one index | 100% of 1,050 | `dml-single` |
@@ -254,31 +257,35 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
 | Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 98.4% of lines, 99.5% of branches, 100 of 100 cover points hit, 61 checks (75fecaa) | `coverage` |
-| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): -6.2 ps by the estimate and -6 ps by the summary, missed on the port-to-port reset gate from `axi_rst_n` to `m_axi_wvalid`, with every register path met (the latest by 1.7 ps), 1,201,354 cells, 549 RAM macros; medium effort: +0.6 ps by the estimate and +5 ps by the summary, 1,216,979 cells (both on d368ec1, see known issues) | `synth` |
-| Setup slack of every unit, before layout, as above | all | 0 ps or more | every unit but snap meets: tone 3.1, ingest 5.0, mem 5.5, pcw 5.9, ctrl 45.8, cfar 0.9, vel 1.5 ps (d368ec1), dml2 1.5, dml1 0.2, dmle 0.8, doppler 0.6, range_fft 8.9, bf 0.1 ps (f88a4c9); snap misses by 1.8 ps on a DDM lane multiplier whose RTL did not change since release 1.4 (d368ec1, see known issues) | `synth-unit UNIT=<unit>` |
+| Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +0.02 ps by the estimate and +3 ps by the summary, on a complex multiplier, with the reset gates of the AXI port met (the closest by 9.8 ps), 1,204,359 cells, 549 RAM macros; medium effort: -15.0 ps by the estimate and the summary, missed on the Doppler BFP encoder, 1,216,031 cells (both on 732a30c, see known issues) | `synth` |
+| Setup slack of every unit, before layout, as above | all | 0 ps or more | every unit but snap meets: ingest 3.5, range_fft 11.2 ps (732a30c), tone 3.1, mem 5.5, pcw 5.9, ctrl 45.8, cfar 0.9, vel 1.5 ps (d368ec1), dml2 1.5, dml1 0.2, dmle 0.8, doppler 0.6, bf 0.1 ps (f88a4c9); snap misses by 1.8 ps on a DDM lane multiplier whose RTL did not change since release 1.4 (d368ec1, see known issues) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all fourteen units at full size on the commits of the layout table: every net routed, 0 router DRC, worst setup 69.6 ps (dml1) and worst hold 5.9 ps (dml2, fast corner); the new tone generator 187.9 ps setup and 14.1 ps hold at their worst | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all fourteen equivalent | `equiv UNIT=<unit>` |
-| Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM, with elevation DML and with velocity disambiguation) | all | records and cubes equal to the model | netlist of d902ae1: velocity disambiguation, 8 records of two interleaved frames with the second resolving k of 1, -2, 0 and -1, 2,176 units per frame, 384,217 cycles in 49 min; 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 44 min; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 44 min; all equal. DDM and elevation DML cases not run on this netlist (they passed on the netlist of 0843000, release 1.3). Not run on the netlist of release 1.5, and its generated-frame case (`tone_commit`) not run at all (see known issues) | `gate-test` |
-| Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of d368ec1) | `gate-xstart` |
+| Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM, with elevation DML and with velocity disambiguation) | all | records and cubes equal to the model | netlist of 732a30c: 16-bit case, 4 records, 4,160 units per frame, 332,990 cycles in 19 min, equal (its second frame has mean-free samples beyond 16 bits in all 128 lines); other cases not run on this netlist. Netlist of d902ae1: velocity disambiguation, 8 records of two interleaved frames with the second resolving k of 1, -2, 0 and -1, 2,176 units per frame, 384,217 cycles in 49 min; 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 44 min; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 44 min; all equal. DDM and elevation DML cases not run on that netlist (they passed on the netlist of 0843000, release 1.3). The generated-frame case (`tone_commit`) not run at all (see known issues) | `gate-test` |
+| Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of 732a30c) | `gate-xstart` |
 | Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML, eight for velocity disambiguation and eight for the self-test, at most two waived | 67 killed, 1 waived as proved equivalent (m29), 68 of 68 (75fecaa); m45 and m48 are killed by the row exponent proof | `mutants` |
 | Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control, ownership of the input in generated frames) | all | all pass | 21 of 21 pass (75fecaa) | `formal` |
 | `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 2,753 s on commit 75fecaa with the stages side by side (lint 57 s, elab 7 s, formal 287 s, mutants 1,532 s, coverage 2,749 s; 152 checks passed), while four full-size latency runs shared the machine at lower priority for its first 28 minutes; not measured on an idle machine (see known issues). Release 1.4 took 2,384 s on a nearly idle machine | `.ci/run` |
 
-The RTL of release 1.5 is that of commit 06d7ebe, which differs from d368ec1
-and f88a4c9 only in the ID value and in checker files, which synthesis does not
-read. Later commits change only tests, scripts and documents. The figures of
-this release were measured as follows. `tone-sqnr` ran on the model and NumPy
-reference of a3094ec with the tone of 2c59c96, and `tone-frames` on the RTL
-of 1f0c652, whose RTL differs from the release only in checker files and the
-ID value. `make synth`, `gate-xstart` and the unit synthesis and layout runs
-name their commits. Coverage, formal, mutants and the CI time come from the
-`.ci/run` named in the table. Not measured again for this release: the ten
-latency runs with the self-test off, `latency-cap-vel`, `latency-vel-bfp`,
-`sqnr`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`, `doppler-rate`,
-`doppler-rate-bfp`, the cycles per detection of `test-snap` and `test-dmle`,
-every model figure of the earlier features, and `gate-test`. Their rows keep
-the figures of earlier releases (see known issues). Frames with the tone off
-are checked bit for bit against the model by every older top-level test.
+Release 1.5 (tag v1.5) has the RTL of commit 06d7ebe. Since then, the sample
+link from ingest to the range FFT carries 17-bit samples (732a30c), which
+changes ingest, the range FFT and the package. A line whose mean-free samples
+fit in 16 bits gives the same cubes and records as before. Later commits change
+only tests, scripts and documents, so the RTL of main is that of 732a30c. These
+figures were measured on it: `sqnr` and `test-chain` (testbench of 50a96d3),
+`sqnr-bfp` (model of 04b5bc6), the unit synthesis, layout and equivalence runs of
+ingest and the range FFT, `make synth`, `gate-xstart`, the 16-bit case of
+`gate-test`, and coverage, formal, mutants and the CI time from the `.ci/run`
+named in the table. `tone-sqnr` ran on the model and NumPy reference of a3094ec
+with the tone of 2c59c96, and `tone-frames` on the RTL of 1f0c652, before the
+17-bit link. The other rows keep the figures of earlier releases and name them
+where they differ: the latency runs with the self-test off, `latency-cap-vel`,
+`latency-vel-bfp`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`,
+`doppler-rate`, `doppler-rate-bfp`, the cycles per detection of `test-snap` and
+`test-dmle`, and every model figure of the earlier features (see known issues).
+The DML accuracy figures start from snapshots, so they do not pass through
+DC removal. Frames with the tone off are checked bit for bit against the model
+by every older top-level test.
 
 ## Known issues
 
