@@ -248,16 +248,14 @@ changed by these results. None of these issues corrupts data or hangs the block.
        Their rows keep the figures of earlier releases. Every older top-level
        test passes against the model, whose arithmetic outside the self-test
        changed only in the 17-bit mean-free samples of DC removal.
-   * - Self-test figures not measured
+   * - Self-test fault detection not measured
      - ``make fault-detect`` ran 2 of its 53 rows (m14 in the CFAR selection
        pass and m19 in the Doppler saturation flag), and the block's own
        checks passed on both, because the short generated frames reach
        neither list overflow nor saturation. A row takes about ten minutes, so
        the whole run (about nine hours of one core) was not made, and the 80%
        target is open. Frames that saturate or overflow the list would likely
-       raise the share. ``make latency-tone`` and ``make latency-add`` were
-       started on the release RTL and stopped at about a million cycles for
-       machine time, so neither figure exists yet.
+       raise the share.
    * - Gate-level runs
      - On the netlist of 732a30c ``make gate-xstart`` and the 16-bit case of
        ``make gate-test`` (``GATE_SCENES=gate``) passed. Its BFP, DDM,
@@ -275,38 +273,13 @@ changed by these results. None of these issues corrupts data or hangs the block.
        the RTL was not changed again for the release. The synthesis run inside
        ``make pnr`` estimated +12 ps for the unit kept whole.
    * - CI run time
-     - ``.ci/run`` took 2,753 s on commit 75fecaa with an empty HOME, against
-       the half-hour aim, with its stages side by side: coverage 2,749 s,
-       mutants 1,532 s, formal 287 s. Four full-size latency runs shared the
-       eight-core machine at lower priority for its first 28 minutes, so this
-       is no idle-machine figure, and none was measured for this release.
-       Release 1.4 took 2,384 s on a nearly idle machine, and release 1.5 adds
-       eleven top-level tests, eight mutant rows and two proofs. The mutant
-       copies now share a compiler cache, which saves the simulator's run-time
-       objects of each copy, and no check, test, proof or row was dropped. The
-       coverage stage sets the end, with its longest top-level tests
-       (``top-ddm_geometry`` 1,416 s, ``top-resets`` 1,336 s,
-       ``top-bfp_geometry`` 1,331 s under that load) and the top-level build
-       before them. An earlier run on d368ec1 took 4,891 s at a load of 20 to
-       35 and failed on the two add-mode cover points of the BFP format and
-       DDM, which ``top-tone_notmade`` now hits.
-   * - Final layout check under a stricter reading
-     - The final check of each layout counts no violation as the router reads
-       the rules. Under a stricter pairing of line ends and cuts, which
-       ``syn/layout/signoff.tcl`` does not ask for, the same check notes 3,950
-       line ends and 2,199 cuts in range_fft and 961 and 212 in ingest on
-       732a30c. The other units were not looked at, and whether these are
-       faults for the PDK was not settled.
-   * - Chain cases with little signal
-     - In the ``tones`` and ``bfp_tones`` cases of ``test-chain`` the Hann
-       Doppler window over four loops with ``DOPPLER_SHIFT`` 0x3F rounds the
-       expected Doppler cube and map to zero (to one LSB at most in BFP), so
-       those two cases check the Doppler stage very little. The other chain
-       cases use random windows.
-   * - Range FFT input width in the model
-     - The model's range FFT takes its 17-bit input values as they come and
-       does not check that they fit 17 bits, so a caller that passes wider
-       values gets no warning.
+     - ``.ci/run`` took 1,872 s on commit 2abdd15 with an empty HOME, against
+       the half-hour aim, with its stages side by side: coverage 1,868 s,
+       mutants 931 s, formal 147 s. Two full-size latency runs shared the
+       eight-core machine at lower priority for the whole run, so this is no
+       idle-machine figure, and none was measured. The coverage stage sets the
+       end, with its longest top-level tests and the top-level build before
+       them. No check, test, proof or row was dropped.
    * - Tone unit testbench after a reset
      - Two cases of ``test-tone`` request tone samples in the first cycle after
        a reset with the weights written before it. The specification leaves
