@@ -214,13 +214,6 @@ changed by these results. None of these issues corrupts data or hangs the block.
        completed again: both were started for release 1.5 and stopped for
        machine time. ``latency-vel-bfp`` passed at release 1.4 with the
        interrupt at 3,373,409 cycles.
-   * - tone-frames on the release RTL
-     - The figure of ``make tone-frames`` comes from a build made during
-       integration, before the memory engine, the writer and the control unit
-       reached their committed form. A rerun on the release RTL was stopped
-       for machine time after 4 of its 16 frames, each bit-exact with every
-       check passing. ``top-tone_gen`` and ``top-selftest`` run generated
-       frames of the same kinds on the release RTL in CI.
    * - Wrong wrap counts in the dense latency scene at the request cap
      - ``make latency-cap-vel`` has 8,150 candidate cells in one frame, and
        158 of its 4,096 records come out with a wrong k and 156 weak, as the

@@ -250,7 +250,7 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Frame latency at the request cap with list overflow and velocity disambiguation on, the frame of `latency-cap` | 16-bit | at most 5,000,000 cycles | 4,514,776 cycles, 12,288 records and the summaries bit-exact, 8,150 candidates with 4,096 kept, 2,048 requested; the run's own resolution check failed on a fault of the test, since mended and not run again (see known issues) | `latency-cap-vel` |
 | Detection-stage cycles that the two passes add at K = 15 and 256 range bins, from `STATUS.DETECT_BUSY` in the runs above | both | (2K + 1) per detection and N_r x 128, about 0.16 M | 159,900 (31 x 4,096 + 256 x 128 = 159,744, and 156 cycles of pipeline and hand-over) | `latency-vel` |
 | Injected tone against a double-precision tone of the same parameters, noise off, full-scale weights, 10 settings of alpha and beta with N_s of 256, including settings that wrap | all | at least 85 dB | 95.85 dB in the worst setting (range bin 10.3, beta 0), 95.9 to 98.5 dB in the others; the model's tone bit-exact with an independent NumPy implementation in every case | `tone-sqnr` |
-| Generated frames of a single target at 10 dB per channel and of an equal-power coherent pair 0.7 beamwidths apart at 20 dB, on-grid and off-grid azimuths, 16 frames | 16-bit | records bit-exact with the model and the tone-cell check passing in every frame | 16 of 16 frames bit-exact with every check passing; DML1 argmax equal to double-precision DML on the same samples in 8 of 8 single-target frames, and the decision and both indices in 8 of 8 pair frames. Measured on a build made during integration, before the memory engine, writer and control unit reached their committed form; a rerun on the release RTL was stopped for machine time after 4 of the 16 frames, each bit-exact with every check passing (see known issues) | `tone-frames` |
+| Generated frames of a single target at 10 dB per channel and of an equal-power coherent pair 0.7 beamwidths apart at 20 dB, on-grid and off-grid azimuths, 16 frames | 16-bit | records bit-exact with the model and the tone-cell check passing in every frame | 16 of 16 frames bit-exact with the model, cubes included, with every check passing; DML1 argmax equal to double-precision DML on the same samples in 8 of 8 single-target frames, and the decision and both indices in 8 of 8 pair frames (cfe4601, RTL of 732a30c) | `tone-frames` |
 | Share of the datapath mutant rows (ingest, range FFT, Doppler, CFAR, snapshot fetch, beamformer, DML1, DML2, elevation DML) that make a signature or the cell check fail on a short set of generated frames | all | at least 80% | not measured: 2 of the 53 rows were run (m14 and m19), and the self-test passed on both; a row takes about ten minutes (see known issues) | `fault-detect` |
 | Frame latency of a full-size generated frame, from its last generated sample to its last record and interrupt | 16-bit | at most 5,000,000 cycles | 1,616,773 cycles to the last record and summary, 1,616,795 to the interrupt, one record bit for bit with every check passing (aeccdb2, RTL of 732a30c) | `latency-tone` |
 | Frame latency of the full-size frame of `latency` with add mode on | 16-bit | at most 5,000,000 cycles | 3,197,579 cycles to the last record and summary, 3,197,598 to the interrupt, 4,096 records bit for bit with the tone-cell check passing (aeccdb2, RTL of 732a30c) | `latency-add` |
@@ -273,19 +273,19 @@ changes ingest, the range FFT and the package. A line whose mean-free samples
 fit in 16 bits gives the same cubes and records as before. Later commits change
 only tests, scripts and documents, so the RTL of main is that of 732a30c. These
 figures were measured on it: `sqnr` and `test-chain` (testbench of 50a96d3),
-`sqnr-bfp` (model of 04b5bc6), the unit synthesis, layout and equivalence runs of
-ingest and the range FFT, `make synth`, `gate-xstart`, the 16-bit case of
-`gate-test`, `latency-tone`, `latency-add`, and coverage, formal, mutants and the CI time from the `.ci/run`
-named in the table. `tone-sqnr` ran on the model and NumPy reference of a3094ec
-with the tone of 2c59c96, and `tone-frames` on the RTL of 1f0c652, before the
-17-bit link. The other rows keep the figures of earlier releases and name them
-where they differ: the latency runs with the self-test off, `latency-cap-vel`,
-`latency-vel-bfp`, `dml-psnr`, `dml-single`, `dml-pair`, `dml-sweep`,
-`doppler-rate`, `doppler-rate-bfp`, the cycles per detection of `test-snap` and
-`test-dmle`, and every model figure of the earlier features (see known issues).
-The DML accuracy figures start from snapshots, so they do not pass through
-DC removal. Frames with the tone off are checked bit for bit against the model
-by every older top-level test.
+`sqnr-bfp` (model of 04b5bc6), the unit synthesis, layout and equivalence runs
+of ingest and the range FFT, `make synth`, `gate-xstart`, the 16-bit case of
+`gate-test`, `latency-tone`, `latency-add`, `tone-frames`, and coverage,
+formal, mutants and the CI time from the `.ci/run` named in the table.
+`tone-sqnr` ran on the model and NumPy reference of a3094ec with the tone of
+2c59c96, before the 17-bit link. The other rows keep the figures of earlier
+releases and name them where they differ: the latency runs with the self-test
+off, `latency-cap-vel`, `latency-vel-bfp`, `dml-psnr`, `dml-single`,
+`dml-pair`, `dml-sweep`, `doppler-rate`, `doppler-rate-bfp`, the cycles per
+detection of `test-snap` and `test-dmle`, and every model figure of the
+earlier features (see known issues). The DML accuracy figures start from
+snapshots, so they do not pass through DC removal. Frames with the tone off are
+checked bit for bit against the model by every older top-level test.
 
 ## Known issues
 
