@@ -12,10 +12,12 @@ import numpy as np
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 sys.path.insert(0, os.path.join(HERE, "..", "scenes"))
+sys.path.insert(0, os.path.join(HERE, "..", "unit", "range_fft"))
 
 import mrs_dml_tables  # noqa: E402
 import mrs_dmle_tables  # noqa: E402
 import mrs_scene  # noqa: E402
+import range_fft_model  # noqa: E402
 
 U32 = np.ctypeslib.ndpointer(np.uint32, flags="C")
 U16 = np.ctypeslib.ndpointer(np.uint16, flags="C")
@@ -196,65 +198,17 @@ def beyond(values, bits):
 
 
 def range_fft_reference(y_i, y_q, window, shift, n_range):
-    """Range FFT arithmetic on lines of 256 zero-padded 17-bit samples, one line per row.
-    Returns the kept bins and, per line, whether an internal value or a kept bin clamped"""
-    lines = y_i.shape[0]
-    internal = np.zeros(lines, bool)
-    output = np.zeros(lines, bool)
-
-    def clamp(values, bits, flags):
-        low, high = -(1 << (bits - 1)), (1 << (bits - 1)) - 1
-        clamped = np.clip(values, low, high)
-        flags |= np.any(clamped != values, axis=1)
-        return clamped
-
-    # Window, 21-bit result
-    w = np.asarray(window, np.int64)
-    re = (np.asarray(y_i, np.int64) * w + 2**11) >> 12
-    im = (np.asarray(y_q, np.int64) * w + 2**11) >> 12
-
-    def stage(index, s_re, s_im):
-        if (shift >> index) & 1:
-            s_re, s_im = (s_re + 1) >> 1, (s_im + 1) >> 1
-        return clamp(s_re, 24, internal), clamp(s_im, 24, internal)
-
-    e_all = np.arange(256)
-    cos_table = np.round(16384 * np.cos(2 * np.pi * e_all / 256)).astype(np.int64)
-    sin_table = np.round(-16384 * np.sin(2 * np.pi * e_all / 256)).astype(np.int64)
-    for p in range(4):
-        size = 256 >> (2 * p)
-        bases = np.arange(0, 256, size)
-
-        # First butterfly of the pair
-        a = (bases[:, None] + np.arange(size // 2)).ravel()
-        b = a + size // 2
-        sum_re, sum_im = stage(2 * p, re[:, a] + re[:, b], im[:, a] + im[:, b])
-        dif_re, dif_im = stage(2 * p, re[:, a] - re[:, b], im[:, a] - im[:, b])
-        re[:, a], im[:, a], re[:, b], im[:, b] = sum_re, sum_im, dif_re, dif_im
-
-        # Second butterfly, the upper half turned by -j
-        for half in (0, 1):
-            a = ((bases + half * size // 2)[:, None] + np.arange(size // 4)).ravel()
-            b = a + size // 4
-            b_re, b_im = (im[:, b], -re[:, b]) if half else (re[:, b], im[:, b])
-            sum_re, sum_im = stage(2 * p + 1, re[:, a] + b_re, im[:, a] + b_im)
-            dif_re, dif_im = stage(2 * p + 1, re[:, a] - b_re, im[:, a] - b_im)
-            re[:, a], im[:, a], re[:, b], im[:, b] = sum_re, sum_im, dif_re, dif_im
-
-        # Twiddles between pairs
-        if p < 3:
-            q = e_all % size
-            bits = size.bit_length() - 1
-            k1, k2 = (q >> (bits - 1)) & 1, (q >> (bits - 2)) & 1
-            e = (4 ** p) * (q % (size // 4)) * (k1 + 2 * k2)
-            c, s = cos_table[e], sin_table[e]
-            re, im = (clamp((re * c - im * s + 2**13) >> 14, 24, internal),
-                      clamp((re * s + im * c + 2**13) >> 14, 24, internal))
-
-    # Kept bins in natural order
-    order = np.array([int("{:08b}".format(k)[::-1], 2) for k in range(256)])[:n_range]
-    x_i = clamp((re[:, order] + 8) >> 4, 16, output)
-    x_q = clamp((im[:, order] + 8) >> 4, 16, output)
+    """Range FFT arithmetic on lines of 256 zero-padded 17-bit samples, one line per row,
+    by the integer NumPy model of the range FFT unit test. Returns the kept bins and, per
+    line, whether an internal value or a kept bin clamped"""
+    lines = []
+    for line_i, line_q in zip(y_i, y_q):
+        samples = (np.asarray(line_i, np.int64), np.asarray(line_q, np.int64))
+        lines.append(range_fft_model.range_fft_detail(samples, window, shift, n_range))
+    x_i = np.stack([line["re"] for line in lines])
+    x_q = np.stack([line["im"] for line in lines])
+    internal = np.array([line["internal"] for line in lines])
+    output = np.array([line["output"] for line in lines])
     return x_i, x_q, internal, output
 
 
