@@ -266,13 +266,12 @@ changed by these results. None of these issues corrupts data or hangs the block.
        the RTL was not changed again for the release. The synthesis run inside
        ``make pnr`` estimated +12 ps for the unit kept whole.
    * - CI run time
-     - ``.ci/run`` took 1,872 s on commit 2abdd15 with an empty HOME, against
-       the half-hour aim, with its stages side by side: coverage 1,868 s,
-       mutants 931 s, formal 147 s. Two full-size latency runs shared the
-       eight-core machine at lower priority for the whole run, so this is no
-       idle-machine figure, and none was measured. The coverage stage sets the
-       end, with its longest top-level tests and the top-level build before
-       them. No check, test, proof or row was dropped.
+     - ``.ci/run`` took 1,792 s on commit 4f33674 with an empty HOME and nothing
+       else running, just under the half-hour aim of 1,800 s, with its stages
+       side by side: coverage 1,789 s, mutants 965 s, formal 161 s. The coverage
+       stage sets the end, with its longest top-level tests and the top-level
+       build before them, so a few more top-level tests would take it past
+       half an hour.
    * - Tone unit testbench after a reset
      - Two cases of ``test-tone`` request tone samples in the first cycle after
        a reset with the weights written before it. The specification leaves

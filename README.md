@@ -256,16 +256,16 @@ arithmetic the top-level tests check bit for bit against the RTL.
 | Frame latency of the full-size frame of `latency` with add mode on | 16-bit | at most 5,000,000 cycles | 3,197,579 cycles to the last record and summary, 3,197,598 to the interrupt, 4,096 records bit for bit with the tone-cell check passing (aeccdb2, RTL of 732a30c) | `latency-add` |
 | Doppler cycles per tile (16-bit) or per 4,096 samples (BFP), memory latency 80 to 120, one beat per cycle shared | both | 1,024 | 16-bit 1,025.2 over a whole frame and 1,024.0 in steady state; BFP 1,025.1 and 1,024.1 | `doppler-rate`, `doppler-rate-bfp` |
 | AXI beats of a full-size frame (`latency` runs): range-cube writes, tile reads, Doppler-cube writes, snapshot reads | both | BFP half of 16-bit | 16-bit 786,432, 786,432, 786,432 and 98,304; BFP 393,216, 393,216, 393,216 and 49,152; the same in the DDM runs | `latency`, `latency-bfp`, `latency-ddm`, `latency-ddm-bfp` |
-| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 98.4% of lines, 99.5% of branches, 103 of 103 cover points hit, 61 checks (2abdd15) | `coverage` |
+| Line and branch coverage of the RTL, CI tests | all | 90% each, every cover point hit | 98.4% of lines, 99.5% of branches, 103 of 103 cover points hit, 61 checks (4f33674) | `coverage` |
 | Setup slack at 600 MHz, ASAP7 slow corner, full-size block before layout, register paths lengthened by 5%, worse of the layout estimate and the summary of synthesis | all | 0 ps or more at both efforts | high effort (default): +0.02 ps by the estimate and +3 ps by the summary, on a complex multiplier, with the reset gates of the AXI port met (the closest by 9.8 ps), 1,204,359 cells, 549 RAM macros; medium effort: -15.0 ps by the estimate and the summary, missed on the Doppler BFP encoder, 1,216,031 cells (both on 732a30c, see known issues) | `synth` |
 | Setup slack of every unit, before layout, as above | all | 0 ps or more | every unit but snap meets: ingest 3.5, range_fft 11.2 ps (732a30c), tone 3.1, mem 5.5, pcw 5.9, ctrl 45.8, cfar 0.9, vel 1.5 ps (d368ec1), dml2 1.5, dml1 0.2, dmle 0.8, doppler 0.6, bf 0.1 ps (f88a4c9); snap misses by 1.8 ps on a DDM lane multiplier whose RTL did not change since release 1.4 (d368ec1, see known issues) | `synth-unit UNIT=<unit>` |
 | Layout of every unit, slow and fast corners | all | all nets routed, no DRC, no negative setup or hold slack | all fourteen units at full size on the commits of the layout table: every net routed, 0 router DRC, worst setup 69.6 ps (dml1) and worst hold 5.9 ps (dml2, fast corner); the new tone generator 187.9 ps setup and 14.1 ps hold at their worst | `pnr UNIT=<unit>` |
 | Routed netlist of each unit against the RTL | all | equivalent | all fourteen equivalent | `equiv UNIT=<unit>` |
 | Synthesized block through a top-level test (`frames` on a short case of two frames in each format, in DDM, with elevation DML and with velocity disambiguation) | all | records and cubes equal to the model | netlist of 732a30c: 16-bit case, 4 records, 4,160 units per frame, 332,990 cycles in 19 min, equal (its second frame has mean-free samples beyond 16 bits in all 128 lines); other cases not run on this netlist. Netlist of d902ae1: velocity disambiguation, 8 records of two interleaved frames with the second resolving k of 1, -2, 0 and -1, 2,176 units per frame, 384,217 cycles in 49 min; 16-bit: 4 records, 4,160 units per frame, 332,990 cycles in 44 min; BFP: 5 records, 2,080 units per frame, 331,793 cycles in 44 min; all equal. DDM and elevation DML cases not run on that netlist (they passed on the netlist of 0843000, release 1.3). The generated-frame case (`tone_commit`) not run at all (see known issues) | `gate-test` |
 | Synthesized block started from X, control outputs after reset | all | every control output known | every control output known after a 1-cycle and a 4-cycle reset (2,152 and 2,155 cycles, netlist of 732a30c) | `gate-xstart` |
-| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML, eight for velocity disambiguation and eight for the self-test, at most two waived | 67 killed, 1 waived as proved equivalent (m29), 68 of 68 (2abdd15); m45 and m48 are killed by the row exponent proof | `mutants` |
-| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control, ownership of the input in generated frames) | all | all pass | 21 of 21 pass (2abdd15) | `formal` |
-| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 1,872 s on commit 2abdd15 with the stages side by side (lint 20 s, elab 3 s, formal 147 s, mutants 931 s, coverage 1,868 s; 152 checks passed), while two full-size latency runs shared the machine at lower priority for the whole run; not measured on an idle machine | `.ci/run` |
+| Deliberate one-line RTL faults caught by their tests | all | 30, then six for the BFP format, eight for DDM, eight for elevation DML, eight for velocity disambiguation and eight for the self-test, at most two waived | 67 killed, 1 waived as proved equivalent (m29), 68 of 68 (4f33674); m45 and m48 are killed by the row exponent proof | `mutants` |
+| Formal proofs (FIFO, divider, snapshot order, port guard, ring, list selection, CFAR list bound, BFP encode and decode, DDM rotation pick, DDM row exponent, elevation pair schedule, split event counter, velocity pass control, ownership of the input in generated frames) | all | all pass | 21 of 21 pass (4f33674) | `formal` |
+| `.ci/run` on a clean clone with an empty HOME, 8-core machine | all | about 30 minutes | 1,792 s on commit 4f33674 with the stages side by side (lint 20 s, elab 2 s, formal 161 s, mutants 965 s, coverage 1,789 s; 152 checks passed), with nothing else running on the machine | `.ci/run` |
 
 Release 1.5 (tag v1.5) has the RTL of commit 06d7ebe. Since then, the sample
 link from ingest to the range FFT carries 17-bit samples (732a30c), which
